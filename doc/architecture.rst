@@ -1,0 +1,691 @@
+Yatton-L2 microarchitecture
+===========================
+
+The cache is built as four address-interleaved banks behind a pair of
+crossbars. A bank owns its lines completely. It keeps their tags, directory
+state and data, runs its own misses against its own AXI4 master and serializes
+every request to a line, so coherence and ordering are decided per bank and per
+line.
+
+::
+
+   core 0..7 (five channels each)     I/O master (AXI4)       APB
+        |                                  |                    |
+    yl2_cport x8 (+ yl2_pref x8)       yl2_iop              yl2_csr --- irq
+        |                                  |
+        +-------- yl2_xbar: 9x4 request side, 4x9 response side
+                     |         |         |         |
+                  bank 0    bank 1    bank 2    bank 3     (yl2_bank)
+     tagpipe, dir, repl, mshr, snoop, data, mem in every bank
+                     |         |         |         |
+                   AXI4      AXI4      AXI4      AXI4
+
+Clock and reset
+---------------
+
+There is one clock and one active-low asynchronous reset. ``yl2_rst_sync``
+releases the internal reset two cycles after ``rst_n`` rises. Every control
+flop is reset. Arrays are not, and after reset each bank's ``yl2_dir`` walks
+all sets, writing invalid tag and state rows with correct check bits, one set
+per cycle. The bank's ``bk_init_done`` output rises when the walk ends. The
+ports accept nothing before it, because ``yl2_cport`` and ``yl2_iop`` hold
+their ready outputs low until every bank is done and the banks release no
+credits before then.
+
+Geometry
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - line
+     - 64 bytes, two 256-bit beats
+   * - bank select
+     - address bits [7:6]
+   * - set index
+     - address bits [8+log2(SETS)-1:8]
+   * - tag
+     - address bits [47:8+log2(SETS)], 40 - log2(SETS) bits
+   * - requesters
+     - sources 0 to 7 are cores, source 8 is the I/O port
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - per
+     - role
+   * - ``yl2_top``
+     - block
+     - ports, parameters, reset synchronizer, wiring
+   * - ``yl2_cport``
+     - core
+     - core handshakes, per-bank credits, grant and snoop merge, acknowledge window
+   * - ``yl2_xbar``
+     - block
+     - request side and response side lanes, round robin at every output
+   * - ``yl2_bank``
+     - bank
+     - wiring of one bank's units
+   * - ``yl2_tagpipe``
+     - bank
+     - input queues, lookup pipeline T0 to T4, hit actions, parking and replay,
+       grant credits, completion write queue
+   * - ``yl2_dir``
+     - bank
+     - tag and state arrays with SECDED, initialization walk
+   * - ``yl2_repl``
+     - bank
+     - RRIP ranking and victim choice under the class way mask
+   * - ``yl2_mshr``
+     - bank
+     - 32 miss entries and one maintenance entry, CAM, merging, memory reads,
+       fills, miss grants, completion writes
+   * - ``yl2_snoop``
+     - bank
+     - multicast snoops, snoop credits, response collection, dirty data routing,
+       grant and snoop ordering
+   * - ``yl2_data``
+     - bank
+     - four single-port data sub-banks, SECDED, access scheduling, atomic ALU,
+       the bank's grant-with-data lane
+   * - ``yl2_mem``
+     - bank
+     - AXI4 master, writeback buffer with read-after-write forwarding
+
+Common pieces are ``yl2_fifo``, ``yl2_rr_arb``, ``yl2_credit``,
+``yl2_secded_enc``, ``yl2_secded_dec``, ``yl2_rst_sync`` and the RAM wrappers
+``yl2_ram_sp`` and ``yl2_ram_1r1w``. Arrays over 4,096 bits use ASAP7 macros
+when ``YL2_SYNTH`` is defined (fakeram7_2048x39 for data, fakeregfile_128x64
+for tag and state) and a behavioural model otherwise. Smaller arrays are
+flops.
+
+Crossbar lanes
+--------------
+
+Every lane is its own physical path and carries one beat per cycle. Credits
+are counted in messages, except the grant-with-data buffers, which are counted
+in lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - direction
+     - sink
+     - credits held by
+     - depth
+   * - request
+     - source to bank
+     - per-source slots of the bank input queue
+     - cport, iop
+     - 4 per source and bank
+   * - eviction
+     - core to bank
+     - per-core eviction buffers
+     - cport
+     - 2 per core and bank
+   * - snoop response
+     - core to bank
+     - ``yl2_snoop``, always accepted
+     - none
+     - none
+   * - snoop
+     - bank to cores (vector)
+     - per-bank snoop buffer at the cport
+     - bank (``yl2_snoop``)
+     - 2 per bank and core
+   * - grant with data
+     - bank to destination
+     - per-bank grant buffer at the cport or iop
+     - bank (``yl2_tagpipe``)
+     - 4 lines per bank and destination
+   * - grant without data
+     - bank to destination
+     - per-bank grant buffer at the cport or iop
+     - bank (``yl2_tagpipe``)
+     - 4 per bank and destination
+
+On the request side the crossbar arbitrates round robin among the sources
+addressing a bank, per lane, and keeps the choice for the second beat of a
+two-beat message. The bank never refuses a beat. Every source has one output
+per lane, so a source blocked for one bank waits for that bank.
+
+On the response side every bank drives its own lanes to every destination's
+per-bank buffers through one register stage. A destination merges its four
+per-bank buffers round robin into its single grant channel and single snoop
+channel. Message headers follow the layouts in ``yl2_defs.vh``
+(``YL2_REQ_*``, ``YL2_RSP_*``, ``YL2_SNP_*``, ``YL2_GNT_*``).
+
+Grant and snoop order
+~~~~~~~~~~~~~~~~~~~~~
+
+A snoop must never reach a core ahead of a grant that the bank issued to that
+core earlier. ``yl2_snoop`` counts, per destination, the grants issued (at T4
+and by miss entries) and the grants that have left the bank (last beat on the
+grant-with-data lane, or the beat on the grant-without-data lane). A snoop
+records the issue count of each target when it is created and is sent only
+when the departure count of every target has reached it. Both response lanes
+have the same latency to the cport. The cport records the line of every grant
+of S or E when it enters the per-bank grant buffer, keeps it until the
+acknowledgement, and holds a snoop to a recorded line at the head of that
+bank's snoop buffer until then. The acknowledge window holds eight lines per
+core, and a grant is not delivered to the core while the window is full.
+
+Bank pipeline
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - T0
+     - source choice, grant credit take, set index to the tag and state arrays
+   * - T1
+     - array read
+   * - T2
+     - tag compare, syndrome check, MSHR CAM, bypass of older row writes and allocations
+   * - T3
+     - decision: hit action, merge, park, MSHR allocation, victim choice,
+       writeback entry reservation, credit return
+   * - T4
+     - tag and state write, data request to ``yl2_data``, dataless grant
+       issue, grant issue count to ``yl2_snoop``
+
+Lookup sources in priority order are replays of parked requests, evictions,
+new requests (round robin over sources), prefetches, and maintenance with
+scrub. Maintenance and scrub get a lookup at least once every 16 cycles.
+
+T0 takes the grant credits a request may need: one grant-with-data credit for
+ReadShared, ReadUnique, ReadUncached and Atomic, one grant-without-data credit
+for evictions and WriteUncached, and one of each for Upgrade. A request whose
+credit is not available is not chosen. T3 returns what the outcome does not
+use: both credits of a parked request, the unused one of an Upgrade, and the
+credits of an allocating miss. A non-allocating read miss and a hit
+transaction hand their credit to the miss entry.
+
+MSHR completions take no lookup slot. They enter a write queue of four
+entries, which writes one way's tag and state in a cycle in which T4 does not
+write. T0 issues no lookup while the queue is full. A completion write is
+bypassed into every lookup in T1 to T4 whose set it touches, so a T4 row write
+never restores a way's old state. A T4 write that changes nothing is dropped.
+
+A lookup sees the MSHR allocations of older lookups (the one in T3 by a line
+compare inside the tagpipe, older ones through the CAM) and every row write
+that is not yet readable from the array. A lookup to a line that an older
+lookup in T3 or T4 is acting on is treated as if that lookup's MSHR existed.
+
+Outcomes of T3
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - when
+     - action
+   * - hit
+     - the line is present, no MSHR holds it, and no snoop is needed
+     - state written at T4, grant issued at T4 (data read queued in
+       ``yl2_data`` when the grant carries data), input slot freed
+   * - hit transaction
+     - the line is present and snoops are needed (grant table of the
+       interface specification)
+     - miss entry of kind transaction allocated, holding the request's
+       grant credit. Read requests are granted by the entry when the
+       responses are in. WriteUncached and Atomic stay parked on the entry and
+       are looked up again when it retires.
+   * - allocating miss
+     - ReadShared, ReadUnique, Upgrade, WriteUncached, Atomic or prefetch
+       misses
+     - miss entry allocated with its victim. Read requests are granted by the
+       entry. WriteUncached and Atomic park on the entry and replay.
+   * - non-allocating miss
+     - ReadUncached misses
+     - miss entry allocated, memory read, grant forwarded from the fill
+   * - merge
+     - the line's entry is an allocating miss waiting for memory, with fewer
+       than four merged requests
+     - the request parks on the entry and is recorded in it
+   * - park
+     - the line is held by an entry, no entry is free, every allowed way of
+       the set is reserved, or no writeback entry is free for a dirty victim
+     - the request keeps its input slot and records its wake event: one
+       entry, any entry, an entry of its set, or a writeback entry
+   * - ECC replay
+     - a correctable tag or state error in the set
+     - corrected row written at T4, request looked up again once
+
+Parked and merged requests are replayed in the order of their arrival at the
+bank. A request parked on an entry that retired while it was between T2 and
+T3 is replayed at once, so no wake event is lost.
+
+Victims
+~~~~~~~
+
+Victim choice takes, among the in-service ways allowed to the requester class
+and not reserved by an entry of the set, an invalid way first, then the RRIP
+choice among lines no L1 holds, then the RRIP choice among lines an L1 holds.
+When no way of the class mask is in service, all in-service ways are allowed.
+RRIP is SRRIP with a 2-bit RRPV, insertion at 2, promotion to 0 on a hit and
+aging of the whole set by the distance of its oldest line to 3, written by
+the T4 of the miss.
+
+A victim that is dirty in the L2, or that may be dirty in an L1 (owner valid),
+needs a writeback entry, reserved at T3. A dirty victim's array read into the
+entry is queued in ``yl2_data`` at T4. A victim held by L1s is
+back-invalidated through ``yl2_snoop``, and its snoop data goes to the
+writeback entry, where it takes precedence over the array data whichever
+arrives first. The entry is not written to memory until the back-invalidation
+is complete. The memory read of the new line is issued when the
+back-invalidation is complete, or at once when there is none. The new tag and
+state are written by the completion, and the CAM protects both the new line
+and the victim line until then.
+
+Miss entries
+------------
+
+Each bank has 32 entries for misses and hit transactions and one maintenance
+entry. No two entries hold one line, counting victim lines. Memory reads use
+the entry index as the AXI ID. Fill beats are written to the data array (for
+allocating misses) and forwarded to the grant lane in the same cycle when the
+entry holds a grant credit. An allocating miss tries to take the credit when
+its first fill beat arrives. Without one, the grant is read from the array
+once a credit is free. An entry retires when its grant has been issued and its
+completion write has reached the array, and it then wakes the requests parked
+on it.
+
+Retirement bound: once the memory has returned the last beat of a fill, an
+entry retires within 24 cycles plus the time that its destination holds the
+grant credits.
+
+Unit signals inside a bank
+--------------------------
+
+Signals are named after the unit that drives them: ``tp_`` tagpipe, ``ms_``
+mshr, ``sn_`` snoop, ``dt_`` data, ``mm_`` mem, ``bk_`` bank outputs, ``xb_``
+crossbar inputs of the bank. ``SW`` is log2(SETS). Pulses are one cycle.
+Inputs marked "always accepted" have no ready.
+
+Bank ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``xb_req_valid``, ``xb_req_hdr``, ``xb_req_data``, ``xb_req_mask``, ``xb_req_poison``, ``xb_req_last``
+     - in
+     - 1, 62, 256, 32, 1, 1
+     - request lane beat, always accepted
+   * - ``xb_evict_valid``, ``xb_evict_hdr``, ``xb_evict_data``, ``xb_evict_poison``, ``xb_evict_last``
+     - in
+     - 1, 62, 256, 1, 1
+     - eviction lane beat (request header layout), always accepted
+   * - ``xb_srsp_valid``, ``xb_srsp_hdr``, ``xb_srsp_data``, ``xb_srsp_poison``, ``xb_srsp_last``
+     - in
+     - 1, 47, 256, 1, 1
+     - snoop response lane beat, always accepted
+   * - ``xb_snp_credit``
+     - in
+     - 8
+     - pulse per core: one snoop buffer place freed
+   * - ``xb_gntd_credit``, ``xb_gntn_credit``
+     - in
+     - 9, 9
+     - pulse per destination: one grant buffer place freed
+   * - ``bk_req_credit``
+     - out
+     - 9
+     - pulse per source: one input slot freed
+   * - ``bk_evict_credit``
+     - out
+     - 8
+     - pulse per core: one eviction buffer freed
+   * - ``bk_snp_valid``, ``bk_snp_targets``, ``bk_snp_hdr``
+     - out
+     - 1, 8, 43
+     - snoop lane
+   * - ``bk_gntd_valid``, ``bk_gntd_hdr``, ``bk_gntd_data``, ``bk_gntd_poison``, ``bk_gntd_last``
+     - out
+     - 1, 53, 256, 1, 1
+     - grant-with-data lane
+   * - ``bk_gntn_valid``, ``bk_gntn_hdr``
+     - out
+     - 1, 53
+     - grant-without-data lane
+   * - ``bk_init_done``
+     - out
+     - 1
+     - initialization walk finished
+   * - ``bk_mshr_busy``
+     - out
+     - 6
+     - miss entries in use (registered)
+   * - ``cfg_class_of_src``, ``cfg_way_mask``
+     - in
+     - 18, 64
+     - two-bit class per source, 16-bit allocation mask per class (zero allows all)
+   * - ``bk_err_valid``, ``bk_err_kind``, ``bk_err_addr``, ``bk_err_way``, ``bk_err_syndrome``
+     - out
+     - 1, 4, 48, 4, 8
+     - error event pulse for the log and counters
+   * - ``m_axi_*``
+     - 
+     - 
+     - the bank's AXI4 master
+
+``bk_err_kind`` is 0 corrected data, 1 uncorrectable data, 2 corrected tag or
+state, 3 uncorrectable tag or state (fatal), 4 write response error, 5 read
+response error.
+
+Tagpipe and mshr
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``tp_cam_line_t2``, ``tp_cam_set_t2``
+     - tp to ms
+     - 42, SW
+     - line and set looked up in T2
+   * - ``ms_cam_hit_t2``, ``ms_cam_idx_t2``
+     - ms to tp
+     - 1, 6
+     - an active entry holds the line (new line or victim line); combinational
+       over registered entries, which include every allocation up to the previous cycle
+   * - ``ms_cam_victim_t2``
+     - ms to tp
+     - 1
+     - the match is an entry's victim line
+   * - ``ms_cam_mergeable_t2``
+     - ms to tp
+     - 1
+     - the matching entry is an allocating miss waiting for memory with fewer
+       than four merged requests
+   * - ``ms_set_ways_t2``
+     - ms to tp
+     - 16
+     - ways of ``tp_cam_set_t2`` reserved by active entries
+   * - ``ms_free_count``
+     - ms to tp
+     - 6
+     - free miss entries, registered; the tagpipe subtracts its own allocation in flight
+   * - ``ms_maint_free``
+     - ms to tp
+     - 1
+     - the maintenance entry is free
+   * - ``tp_alloc_valid_t3``
+     - tp to ms
+     - 1
+     - allocate an entry this cycle
+   * - ``tp_alloc_kind_t3``
+     - tp to ms
+     - 2
+     - 0 allocating miss, 1 non-allocating miss, 2 hit transaction, 3 maintenance
+   * - ``tp_alloc_line_t3``, ``tp_alloc_set_t3``, ``tp_alloc_way_t3``
+     - tp to ms
+     - 42, SW, 4
+     - the line and the way it occupies or will occupy
+   * - ``tp_alloc_src_t3``, ``tp_alloc_opcode_t3``
+     - tp to ms
+     - 4, 4
+     - requester and request opcode
+   * - ``tp_alloc_gnt_state_t3``, ``tp_alloc_gnt_data_t3``, ``tp_alloc_gnt_t3``
+     - tp to ms
+     - 2, 1, 1
+     - the grant the entry sends, whether it carries data, and whether the
+       entry sends a grant at all (clear for WriteUncached, Atomic, prefetch
+       and maintenance, whose requesters replay or need none)
+   * - ``tp_alloc_credit_t3``
+     - tp to ms
+     - 1
+     - the entry receives the request's grant credit
+   * - ``tp_alloc_dir_t3``
+     - tp to ms
+     - 15
+     - directory word of the line (hit transaction and maintenance)
+   * - ``tp_alloc_snp_targets_t3``, ``tp_alloc_snp_opcode_t3``
+     - tp to ms
+     - 8, 1
+     - snoops of a hit transaction or maintenance operation
+   * - ``tp_alloc_victim_t3``, ``tp_alloc_victim_line_t3``, ``tp_alloc_victim_dir_t3``
+     - tp to ms
+     - 1, 42, 15
+     - the way holds a valid victim, its line and directory word
+   * - ``tp_alloc_wb_t3``, ``tp_alloc_wb_idx_t3``
+     - tp to ms
+     - 1, 4
+     - a writeback entry was reserved for the victim
+   * - ``ms_alloc_idx``
+     - ms to tp
+     - 6
+     - entry taken by the allocation (lowest free miss entry, or 32 for
+       maintenance), valid in the cycle of ``tp_alloc_valid_t3``
+   * - ``tp_merge_valid_t3``, ``tp_merge_idx_t3``
+     - tp to ms
+     - 1, 6
+     - a request merged into the entry
+   * - ``ms_retire_valid``, ``ms_retire_idx``, ``ms_retire_set``
+     - ms to tp
+     - 1, 6, SW
+     - an entry retired (pulse); the CAM no longer shows it from the next cycle
+   * - ``ms_cmp_valid``, ``tp_cmp_ready``
+     - handshake
+     - 1, 1
+     - completion write into the write queue
+   * - ``ms_cmp_idx``, ``ms_cmp_set``, ``ms_cmp_way``
+     - ms to tp
+     - 6, SW, 4
+     - entry and location
+   * - ``ms_cmp_tag_we``, ``ms_cmp_tag_valid``, ``ms_cmp_line``
+     - ms to tp
+     - 1, 1, 42
+     - write the tag word (valid bit and the tag of the line)
+   * - ``ms_cmp_dir``
+     - ms to tp
+     - 15
+     - the way's new directory word
+   * - ``tp_cmp_done_valid``, ``tp_cmp_done_idx``
+     - tp to ms
+     - 1, 6
+     - the completion write of that entry is in the array (pulse)
+   * - ``tp_gntd_avail``, ``tp_gntn_avail``
+     - tp to ms
+     - 9, 9
+     - a grant credit is free for the destination
+   * - ``ms_gntd_take``, ``ms_gntd_dest``
+     - ms to tp
+     - 1, 4
+     - the mshr takes a grant-with-data credit; always honoured when the
+       matching avail bit is high, because the mshr has priority over T0
+   * - ``ms_gntn_valid``, ``tp_gntn_ready``, ``ms_gntn_hdr``
+     - handshake
+     - 1, 1, 53
+     - a dataless grant from an entry, muxed by the tagpipe onto the lane
+       after the T4 grants
+   * - ``tp_gnt_issue_valid_t4``, ``tp_gnt_issue_dest_t4``
+     - tp to sn
+     - 1, 4
+     - a grant (either lane) was issued at T4
+
+Tagpipe, data and mem
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``tp_dreq_valid_t4``
+     - tp to dt
+     - 1
+     - data request, always accepted
+   * - ``tp_dreq_op_t4``
+     - tp to dt
+     - 2
+     - 0 read for a grant, 1 read into a writeback entry, 2 write, 3 atomic
+   * - ``tp_dreq_set_t4``, ``tp_dreq_way_t4``
+     - tp to dt
+     - SW, 4
+     - location
+   * - ``tp_dreq_data_t4``, ``tp_dreq_mask_t4``, ``tp_dreq_poison_t4``
+     - tp to dt
+     - 512, 64, 2
+     - write data and byte mask of the line, poison per beat (atomic operand in
+       its byte lanes)
+   * - ``tp_dreq_gnt_hdr_t4``
+     - tp to dt
+     - 53
+     - grant header for a read or atomic
+   * - ``tp_dreq_wb_idx_t4``
+     - tp to dt
+     - 4
+     - writeback entry of a victim read
+   * - ``tp_dreq_amo_op_t4``, ``tp_dreq_amo_size_t4``, ``tp_dreq_amo_offset_t4``
+     - tp to dt
+     - 4, 1, 6
+     - atomic operation, size and byte offset in the line
+   * - ``dt_hold``
+     - dt to tp
+     - 1
+     - fewer than eight free places in some sub-bank queue, so T0 issues no
+       lookup
+   * - ``mm_wb_avail``, ``mm_wb_free_idx``
+     - mm to tp
+     - 1, 4
+     - a writeback entry is free, and the lowest free one
+   * - ``tp_wb_alloc_t3``, ``tp_wb_line_t3``
+     - tp to mm
+     - 1, 42
+     - reserve ``mm_wb_free_idx`` for a victim line
+   * - ``tp_wb_array_t3``, ``tp_wb_wait_t3``
+     - tp to mm
+     - 1, 1
+     - the entry will receive the array copy (dirty in the L2), and it must
+       wait for a release because an L1 may hold newer data
+   * - ``mm_wb_freed``
+     - mm to tp
+     - 1
+     - a writeback entry became free (pulse, wake event)
+
+Mshr, snoop, data and mem
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``ms_rd_valid``, ``mm_rd_ready``, ``ms_rd_id``, ``ms_rd_line``
+     - ms to mm
+     - 1, 1, 5, 42
+     - memory read for entry ``ms_rd_id``
+   * - ``mm_fill_valid``, ``mm_fill_id``, ``mm_fill_beat``, ``mm_fill_data``, ``mm_fill_poison``
+     - mm to ms
+     - 1, 5, 1, 256, 1
+     - fill beat from R or from the writeback buffer, always accepted; poison
+       covers error responses and ``ruser``
+   * - ``ms_wb_release_valid``, ``ms_wb_release_idx``
+     - ms to mm
+     - 1, 4
+     - back-invalidation done: write the entry to memory if it holds data
+       from the array or a snoop, otherwise free it
+   * - ``ms_fill_valid``, ``ms_fill_set``, ``ms_fill_way``, ``ms_fill_beat``, ``ms_fill_data``, ``ms_fill_poison``
+     - ms to dt
+     - 1, SW, 4, 1, 256, 1
+     - fill beat, always accepted
+   * - ``ms_fill_write``, ``ms_fill_forward``, ``ms_fill_gnt_hdr``
+     - ms to dt
+     - 1, 1, 53
+     - write it to the array, forward it on the grant lane with this header
+   * - ``ms_dreq_valid``, ``dt_ms_ready``, ``ms_dreq_set``, ``ms_dreq_way``, ``ms_dreq_gnt_hdr``
+     - ms to dt
+     - 1, 1, SW, 4, 53
+     - read a line for a grant from an entry
+   * - ``sn_sdata_valid``, ``sn_sdata_set``, ``sn_sdata_way``, ``sn_sdata_beat``, ``sn_sdata_data``, ``sn_sdata_poison``
+     - sn to dt
+     - 1, SW, 4, 1, 256, 1
+     - dirty snoop data, always accepted
+   * - ``sn_sdata_forward``, ``sn_sdata_gnt_hdr``
+     - sn to dt
+     - 1, 53
+     - also forward it on the grant lane
+   * - ``dt_sdata_free``
+     - dt to sn
+     - 1
+     - one of the four snoop data line buffers was freed; ``yl2_snoop`` holds
+       the matching credit and sends a snoop that can return data only with one
+   * - ``dt_wb_valid``, ``dt_wb_idx``, ``dt_wb_beat``, ``dt_wb_data``, ``dt_wb_poison``
+     - dt to mm
+     - 1, 4, 1, 256, 1
+     - array copy of a victim beat
+   * - ``sn_wb_valid``, ``sn_wb_idx``, ``sn_wb_beat``, ``sn_wb_data``, ``sn_wb_poison``
+     - sn to mm
+     - 1, 4, 1, 256, 1
+     - L1 copy of a victim beat from a back-invalidation; it replaces the array
+       copy
+   * - ``dt_gntd_valid``, ``dt_gntd_hdr``, ``dt_gntd_data``, ``dt_gntd_poison``, ``dt_gntd_last``
+     - dt to bk
+     - 1, 53, 256, 1, 1
+     - the grant-with-data lane; a grant has left the bank when its last beat is
+       sent
+   * - ``dt_err_valid``, ``dt_err_uncorrectable``, ``dt_err_set``, ``dt_err_way``, ``dt_err_beat``, ``dt_err_syndrome``
+     - dt to bk
+     - 1, 1, SW, 4, 1, 7
+     - data ECC event
+
+Data array
+----------
+
+The data array has four single-port sub-banks selected by set bits [1:0]. A
+sub-bank row is one beat, 8 words of 39 bits, at address
+{set[SW-1:2], way, beat}. Each sub-bank takes one beat access per cycle.
+Accesses to one location (set, way, beat) are performed in the order in which
+they reached ``yl2_data``. Fill and snoop data writes are never refused, so
+they have priority over reads and request writes except where location order
+requires otherwise. Read data is corrected in one stage after the array. A
+corrected word is written back unless a newer write to the same beat is queued
+or arriving. Poisoned beats are stored with every word's check bits inverted.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - requirement
+     - how it is met
+   * - hit bandwidth
+     - 85% of 128 bytes per cycle
+     - each bank sends one beat per cycle on its grant lane. With evictions,
+       0.85 lookups per cycle are needed per bank
+   * - streaming misses
+     - R busy 85% of cycles per bank
+     - 0.425 misses per cycle need 0.85 lookups with the L1 evictions, and an
+       entry must retire within 75 cycles of allocation (32 entries)
+   * - hit latency
+     - 14 cycles
+     - cport 1, crossbar 1, input queue 1, T0 to T4 5, data read 1,
+       correction 1, crossbar 1, cport 1, for 12 cycles
+   * - clock
+     - 2,353 ps
+     - no stage holds more than one add-sized operation after a RAM read

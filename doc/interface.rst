@@ -1,0 +1,631 @@
+Yatton-L2 interface specification
+==================================
+
+Yatton-L2 is a 2 MiB, 16-way, inclusive L2 cache shared by eight cores and one
+I/O agent. It is built as four banks selected by address bits [7:6]. Each bank
+holds 512 sets of 16 ways of 64-byte lines, keeps a MESI directory over the
+private L1 caches and runs its own misses on its own AXI4 memory port. Cores
+attach through the five-channel core protocol described here, the I/O agent
+through an AXI4 slave, and software through an APB4 slave.
+
+This document specifies what is seen at the ports. It is the reference for the
+testbench and the reference model.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``SETS``
+     - 512
+     - sets per bank, a power of two from 32 to 512 (128 for the layout build)
+   * - ``PREF_EN``
+     - 1
+     - per-core prefetchers present
+   * - ``PART_EN``
+     - 1
+     - way partitioning by requester class present
+   * - ``AMO_EN``
+     - 1
+     - atomic ALU present
+   * - ``IOP_EN``
+     - 1
+     - I/O-coherent AXI4 slave present
+
+The capacity is ``4 * SETS * 16 * 64`` bytes. The tag of a line is address
+bits [47:8+log2(SETS)].
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``clk``. Port groups for the eight cores and the
+four memory masters are flattened vectors: field ``f`` of width ``W`` for core
+``c`` is ``core_f[c*W +: W]``, and likewise for bank ``b`` of the memory
+masters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, release synchronized inside
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt (error log, flush done)
+
+Core port (one per core, ``c`` = 0 to 7)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel is a valid/ready channel. A transfer happens in a cycle in which
+both valid and ready are high. Valid must not wait for ready and, once
+asserted, stays asserted with stable fields until the transfer. Ready may
+depend on valid and on the fields (the request channel's ready depends on the
+addressed bank). A message with data is two consecutive beats (beat 0, then
+beat 1, ``last`` on beat 1) unless stated otherwise. Its header fields are
+repeated unchanged on both beats. A message without data is one beat with
+``last`` high.
+
+.. list-table:: Request channel, core to L2
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``core_req_valid``, ``core_req_ready``
+     - 1, 1
+     - handshake
+   * - ``core_req_opcode``
+     - 4
+     - request opcode (table below)
+   * - ``core_req_addr``
+     - 48
+     - byte address; bits [5:0] are ignored by line requests
+   * - ``core_req_amo_op``
+     - 4
+     - atomic operation
+   * - ``core_req_amo_size``
+     - 1
+     - atomic operand size, 0 for 32 bits and 1 for 64 bits
+   * - ``core_req_two_beats``
+     - 1
+     - WriteUncached only: 1 for two beats, 0 for one beat at beat ``addr[5]``
+   * - ``core_req_data``
+     - 256
+     - write, eviction or operand data
+   * - ``core_req_mask``
+     - 32
+     - byte mask of WriteUncached (bit i enables byte i of the beat)
+   * - ``core_req_poison``
+     - 1
+     - the beat is poisoned
+   * - ``core_req_last``
+     - 1
+     - last beat of the message
+
+.. list-table:: Snoop channel, L2 to core
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``core_snp_valid``, ``core_snp_ready``
+     - 1, 1
+     - handshake
+   * - ``core_snp_opcode``
+     - 1
+     - 0 SnoopInvalidate, 1 SnoopDowngrade
+   * - ``core_snp_line``
+     - 42
+     - line address (address bits [47:6])
+
+.. list-table:: Snoop response channel, core to L2
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``core_srsp_valid``, ``core_srsp_ready``
+     - 1, 1
+     - handshake
+   * - ``core_srsp_line``
+     - 42
+     - line address of the snoop answered
+   * - ``core_srsp_state``
+     - 1
+     - state the L1 keeps, 0 for I and 1 for S
+   * - ``core_srsp_has_data``
+     - 1
+     - the response carries two beats of dirty data
+   * - ``core_srsp_data``
+     - 256
+     - dirty data
+   * - ``core_srsp_poison``
+     - 1
+     - the beat is poisoned
+   * - ``core_srsp_last``
+     - 1
+     - last beat
+
+.. list-table:: Grant channel, L2 to core
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``core_gnt_valid``, ``core_gnt_ready``
+     - 1, 1
+     - handshake
+   * - ``core_gnt_line``
+     - 42
+     - line address of the request granted
+   * - ``core_gnt_opcode``
+     - 4
+     - opcode of the request granted
+   * - ``core_gnt_state``
+     - 2
+     - state granted, 0 I, 1 S, 2 E
+   * - ``core_gnt_has_data``
+     - 1
+     - the grant carries two data beats
+   * - ``core_gnt_error``
+     - 1
+     - the request was not performed (Atomic without the ALU)
+   * - ``core_gnt_data``
+     - 256
+     - line data
+   * - ``core_gnt_poison``
+     - 1
+     - the beat is poisoned
+   * - ``core_gnt_last``
+     - 1
+     - last beat
+
+.. list-table:: Grant acknowledge channel, core to L2
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``core_ack_valid``, ``core_ack_ready``
+     - 1, 1
+     - handshake
+   * - ``core_ack_line``
+     - 42
+     - line address of the grant acknowledged
+
+Beat 0 of a line holds bytes 0 to 31 and beat 1 bytes 32 to 63. Byte ``i`` of
+a beat is ``data[8*i+7:8*i]``, little-endian.
+
+Memory masters (one per bank, ``b`` = 0 to 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank drives one AXI4 master with 256-bit data, 48-bit addresses and
+5-bit IDs. Every access is one 64-byte line as a two-beat INCR burst
+(``len`` 1, ``size`` 5). Signals are the AXI4 signals of the same names with
+the prefix ``m_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``,
+``awburst``, ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+``wstrb``, ``wlast``, ``wuser``, ``wvalid``, ``wready``, ``bid``, ``bresp``,
+``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``arcache``, ``arprot``, ``arvalid``, ``arready``, ``rid``,
+``rdata``, ``rresp``, ``rlast``, ``ruser``, ``rvalid``, ``rready``.
+``wuser`` and ``ruser`` are one bit each and mark a poisoned beat. ``wstrb`` is
+always all ones. ``awcache`` and ``arcache`` are 4'b0011, ``awprot`` and
+``arprot`` 3'b000.
+
+A bank has at most 32 reads and 16 writes outstanding. Reads may use any ID
+from 0 to 31, and no two outstanding reads share an ID. Writes use IDs 0 to
+15. The bank never has two writes of one line outstanding, and never reads a
+line from memory while a write of that line is outstanding. ``rready`` is
+high whenever the bank is out of reset. The memory may return reads of
+different IDs in any order.
+
+I/O port
+~~~~~~~~
+
+An AXI4 slave with 256-bit data, 48-bit addresses and 4-bit IDs, with the
+prefix ``s_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``,
+``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``,
+``arlen``, ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``,
+``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``. Lock, cache, protection, QoS and
+region signals are not present, and every access is treated as a normal,
+coherent, non-exclusive access. With ``IOP_EN`` = 0 every transaction is
+completed with DECERR and read data zero.
+
+APB port
+~~~~~~~~
+
+An APB4 slave with 32-bit data and a 4 KiB address space: ``apb_psel``,
+``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata``,
+``apb_pstrb``, ``apb_pprot``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``.
+
+Core protocol
+-------------
+
+Request opcodes
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - beats
+     - use
+   * - 0
+     - ReadShared
+     - 1
+     - read miss in the L1, wants S or E
+   * - 1
+     - ReadUnique
+     - 1
+     - write miss in the L1, wants E with data
+   * - 2
+     - Upgrade
+     - 1
+     - write to a line held in S, wants E
+   * - 3
+     - EvictClean
+     - 1
+     - the L1 drops a clean line held in S or E
+   * - 4
+     - EvictDirty
+     - 2
+     - the L1 drops a line held in M, with its data
+   * - 5
+     - ReadUncached
+     - 1
+     - read of a line the L1 does not hold, without allocation in the L1
+   * - 6
+     - WriteUncached
+     - 1 or 2
+     - byte-masked write of a line the L1 does not hold
+   * - 7
+     - Atomic
+     - 1
+     - atomic operation on a line the L1 does not hold, operand in beat ``addr[5]``
+
+.. list-table:: Atomic operations (``core_req_amo_op``)
+   :header-rows: 1
+
+   * - code
+     - operation
+   * - 0
+     - swap
+   * - 1
+     - add
+   * - 2
+     - and
+   * - 3
+     - or
+   * - 4
+     - xor
+   * - 5
+     - signed min
+   * - 6
+     - signed max
+   * - 7
+     - unsigned min
+   * - 8
+     - unsigned max
+
+An Atomic's address is aligned to its size. The operand is placed in the beat
+at the byte lanes of the address, as in memory. The operation is performed on
+the word at the address and its old value is returned.
+
+Rules that bind an L1
+~~~~~~~~~~~~~~~~~~~~~
+
+1. A core has at most one outstanding request per line. An eviction counts as
+   a request, and the line is not requested again until the eviction has been
+   granted.
+2. Every request is answered by exactly one grant.
+3. The core accepts snoops and grants and sends grant acknowledgements without
+   waiting for any of its own requests.
+4. A snoop to a line whose eviction has been sent but not yet granted is
+   answered from the eviction buffer: a dirty line returns its data with state
+   I, a clean one returns state I without data. The eviction is granted later
+   as usual.
+5. A snoop to a line the core does not hold is answered with state I and no
+   data.
+6. ReadUncached, WriteUncached and Atomic are sent only for lines the core
+   does not hold.
+7. A poisoned beat stays poisoned in the L1 until every byte of it has been
+   written by the core, and is returned poisoned by an eviction or a snoop
+   response.
+8. A line held in E becomes M on a store without a message. An L1 sends a
+   grant acknowledgement for every grant of S or E, after it has installed the
+   line, and for no other grant.
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - L1 state
+     - SnoopInvalidate
+     - SnoopDowngrade
+   * - M
+     - I with data
+     - S with data
+   * - E
+     - I
+     - S
+   * - S
+     - I
+     - S
+   * - I
+     - I
+     - I
+   * - dirty in the eviction buffer
+     - I with data
+     - I with data
+   * - clean in the eviction buffer
+     - I
+     - I
+
+A response with data makes the line dirty in the L2.
+
+Directory
+~~~~~~~~~
+
+Every line present in the L2 has a sharer vector of eight bits, an owner
+(valid bit and core number) and a dirty bit. A sharer bit is set for every
+core that may hold the line in S, E or M. The owner is valid when exactly one
+core may hold the line in E or M, and then the sharer vector has that core's
+bit alone. A sharer bit may be set for a core that no longer holds the line
+(it lost the copy to a snoop it answered from the eviction buffer, or its
+eviction is in flight), but it is never clear for a core that holds the line.
+
+Grants
+~~~~~~
+
+"Others" below are the sharers other than the requester. Transactions that
+need snoops complete before the grant is sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - directory state
+     - snoops
+     - grant
+     - directory afterwards
+   * - ReadShared
+     - miss, or no others
+     - none
+     - E with data
+     - owner = requester
+   * - ReadShared
+     - others, no owner
+     - none
+     - S with data
+     - requester added to the sharers
+   * - ReadShared
+     - owner is another core
+     - SnoopDowngrade to the owner
+     - S with data
+     - sharers = requester and the owner if it answered S, no owner
+   * - ReadUnique
+     - miss, or no others
+     - none
+     - E with data
+     - owner = requester
+   * - ReadUnique
+     - others
+     - SnoopInvalidate to the others
+     - E with data
+     - owner = requester
+   * - Upgrade
+     - requester is a sharer, no others
+     - none
+     - E without data
+     - owner = requester
+   * - Upgrade
+     - requester is a sharer, others
+     - SnoopInvalidate to the others
+     - E without data
+     - owner = requester
+   * - Upgrade
+     - requester is not a sharer, or miss
+     - as ReadUnique
+     - E with data
+     - owner = requester
+   * - EvictClean, EvictDirty
+     - requester is a sharer or the owner
+     - none
+     - I without data
+     - requester removed; EvictDirty from the owner writes its data and sets dirty
+   * - EvictClean, EvictDirty
+     - requester holds nothing, or miss
+     - none
+     - I without data
+     - unchanged, data discarded
+   * - ReadUncached
+     - miss
+     - none
+     - I with data from memory
+     - not allocated
+   * - ReadUncached
+     - hit, no owner
+     - none
+     - I with data
+     - unchanged
+   * - ReadUncached
+     - owner
+     - SnoopDowngrade to the owner
+     - I with data
+     - owner becomes a sharer if it answered S
+   * - WriteUncached
+     - any
+     - SnoopInvalidate to every sharer
+     - I without data
+     - allocated on a miss, no sharers, dirty
+   * - Atomic
+     - any
+     - SnoopInvalidate to every sharer
+     - I with the two beats of the line before the operation
+     - allocated on a miss, no sharers, dirty
+
+Data returned by a grant is always the latest value of the line. A
+WriteUncached or Atomic on a line owned by an L1 is applied to the owner's
+data, which the snoop brings back. An Atomic on a poisoned beat writes nothing
+and returns the line with that beat poisoned. With the atomic ALU left out, an
+Atomic is granted I without data and with ``core_gnt_error`` set, and has no
+effect.
+
+After a grant of S or E the L1 sends an acknowledgement. Until the
+acknowledgement arrives, a snoop to that line is held in the L2 and is not
+sent to that core.
+
+Data at the memory ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line is read from memory when a request misses. A dirty line is written to
+memory when it is chosen as a victim, and a clean line is dropped. Reads and
+writes of one line at a memory port never overtake each other: a read of a line
+whose write is outstanding is served from the writeback buffer.
+
+Where requests meet
+-------------------
+
+Every bank serializes the requests to each of its lines in the order in which
+it looks them up. The outcome rules below follow from that order and from the
+grant table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two cores request one line
+     - order free. The request looked up second waits for the first one's
+       snoops and grant and is then served from the state it left.
+   * - request against another core's eviction of the line
+     - order free. If the request is first, the evicting core is snooped and
+       answers from its eviction buffer, and its eviction is then granted and
+       its data discarded.
+   * - snoop against a grant to the same core and line
+     - the snoop is delivered after the grant and after its acknowledgement,
+       so the L1 answers from the granted state.
+   * - snoop against the core's own eviction
+     - the snoop is answered from the eviction buffer (rule 4). The eviction is
+       granted afterwards and changes nothing.
+   * - I/O or uncached read against an L1 owner
+     - the owner is downgraded to S (or answers I from its eviction buffer), and
+       the read returns the owner's data. The line is not allocated by a read
+       miss.
+   * - I/O or uncached write against an L1 owner
+     - the owner is invalidated and its data is merged under the write's byte
+       mask. A full-line write still invalidates every copy.
+   * - back-invalidation of a victim against an Upgrade from a sharer
+     - the sharer is invalidated. Its Upgrade is then served as a ReadUnique
+       and is granted E with data.
+   * - misses to one line
+     - up to four requests wait in the line's miss entry. They are served in
+       the order of their arrival at the bank once the line is filled.
+   * - requests of one source to different lines
+     - order free. A later request may be granted first.
+   * - maintenance and scrub against traffic
+     - a maintenance operation on a line waits for requests already acting on
+       the line, and later requests wait for it.
+   * - flush-all under traffic
+     - every line present when the flush starts is written back if dirty and
+       invalidated. Lines allocated by requests after the flush has passed
+       their set may stay valid.
+   * - I/O transactions with the same ID
+     - responses return in the order of the requests.
+   * - I/O transactions with different IDs
+     - order free.
+
+Reset and initialization
+------------------------
+
+The block has one clock and one reset domain. Asserting ``rst_n`` clears every
+control register, queue, credit and miss entry at once. Array contents are not
+cleared, so dirty data held in the L2 at reset is lost. After the release
+(synchronized by two flops inside the block) every bank writes every tag and
+state row as invalid, one set per cycle, so the walk takes ``SETS`` cycles.
+
+While ``rst_n`` is low and until the walk has ended, no port accepts a
+transfer: every ready output is low, every valid output is low, ``irq`` is
+low, and the AXI slave and the APB port do not respond. The first request
+accepted after the walk is served normally. Requests presented during the walk
+wait and are accepted when it ends. Outstanding transactions in the L1s or
+at the memory ports at the time of reset are abandoned: the testbench must
+reset its models with the block.
+
+Errors
+------
+
+Tags, valid bits and directory state are protected per way by SECDED codes,
+and data by one code per 32-bit word.
+
+* A correctable tag or state error in a looked-up set cancels the lookup's
+  action, writes the corrected row, is counted, and the request is looked up
+  again once. A second correctable error in the same place is corrected again
+  and the line is kept. An uncorrectable tag error takes the way out of use
+  until reset, and is logged as fatal. An uncorrectable state error with an
+  intact tag invalidates the line in every L1, writes it back poisoned and
+  takes the way out of use. The last in-service way of a set is never taken out
+  of use.
+* A correctable data error is corrected in the data returned, written back to
+  the array and counted.
+* An uncorrectable data word is returned with its beat's poison bit set and is
+  logged with its address and syndrome. It is stored with a reserved check
+  pattern, so it stays poisoned in the L2 and is written to memory with
+  ``wuser`` set.
+* A read response from memory with ``rresp`` SLVERR or DECERR, or with
+  ``ruser`` set, poisons the beats of the fill. A write response with an error
+  is logged. Neither hangs the bank.
+* The I/O port returns SLVERR for a read that returns a poisoned beat.
+
+Test back door
+--------------
+
+Testbenches may read the directory without disturbing it. Relative to the
+``yl2_top`` instance, the tag array of bank ``b`` is
+``gen_bank[b].u_bank.u_dir.u_tag_ram.mem`` and the state
+array ``...u_dir.u_state_ram.mem``, one row per set. Way ``w`` occupies code
+word ``w`` of the row, with the data bits in the low part of each code word.
+The tag code word holds {valid, tag}, the tag in the low bits. The state code
+word holds the fields below. The data array of sub-bank ``k`` is
+``...u_bank.u_data.gen_sub[k].u_ram.mem``. A read through the back door is
+only meaningful when the bank has been idle for 16 cycles.
+
+.. list-table:: State code word fields
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [1:0]
+     - RRPV
+   * - [2]
+     - dirty
+   * - [10:3]
+     - sharer vector
+   * - [13:11]
+     - owner
+   * - [14]
+     - owner valid
+
+Registers
+---------
+
+The register map is completed with the register unit. Until then every APB
+access completes in one cycle with ``apb_pslverr`` set and read data zero.
