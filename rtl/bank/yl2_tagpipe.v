@@ -1,0 +1,926 @@
+module yl2_tagpipe #(
+    parameter SETS    = 512,
+    parameter PART_EN = 1,
+    parameter AMO_EN  = 1
+) (
+    input clk,
+    input rst_n,
+
+    // request and eviction lanes
+    input         xb_req_valid,
+    input [ 61:0] xb_req_hdr,
+    input [255:0] xb_req_data,
+    input [ 31:0] xb_req_mask,
+    input         xb_req_poison,
+    input         xb_req_last,
+    input         xb_evict_valid,
+    input [ 61:0] xb_evict_hdr,
+    input [255:0] xb_evict_data,
+    input         xb_evict_poison,
+    input         xb_evict_last,
+
+    output [8:0] bk_req_credit,
+    output [7:0] bk_evict_credit,
+    input  [8:0] xb_gntd_credit,
+    input  [8:0] xb_gntn_credit,
+
+    output        bk_gntn_valid,
+    output [52:0] bk_gntn_hdr,
+
+    input [17:0] cfg_class_of_src,
+    input [63:0] cfg_way_mask,
+
+    output reg        tp_err_valid,
+    output reg [ 3:0] tp_err_kind,
+    output reg [47:0] tp_err_addr,
+    output reg [ 3:0] tp_err_way,
+    output reg [ 7:0] tp_err_syndrome,
+
+    // tag and state arrays
+    output                            tp_dir_ren_t0,
+    output [        $clog2(SETS)-1:0] tp_dir_raddr_t0,
+    input  [16*(48-$clog2(SETS))-1:0] dir_tag_code_t1,
+    input  [               16*21-1:0] dir_state_code_t1,
+    input  [                    15:0] dir_oos_t1,
+    output                            tp_dir_wen,
+    output [        $clog2(SETS)-1:0] tp_dir_waddr,
+    output [                    15:0] tp_dir_tag_wmask,
+    output [16*(41-$clog2(SETS))-1:0] tp_dir_tag_wdata,
+    output [                    15:0] tp_dir_state_wmask,
+    output [               16*15-1:0] tp_dir_state_wdata,
+    output [                    15:0] tp_dir_oos_wmask,
+    output [                    15:0] tp_dir_oos_wdata,
+    input                             dir_init_done,
+
+    // miss entries
+    output [            41:0] tp_cam_line_t2,
+    output [$clog2(SETS)-1:0] tp_cam_set_t2,
+    input                     ms_cam_hit_t2,
+    input  [             5:0] ms_cam_idx_t2,
+    input                     ms_cam_victim_t2,
+    input                     ms_cam_mergeable_t2,
+    input  [            15:0] ms_set_ways_t2,
+    input  [             5:0] ms_free_count,
+    input                     ms_maint_free,
+
+    output                    tp_alloc_valid_t3,
+    output [             1:0] tp_alloc_kind_t3,
+    output [            41:0] tp_alloc_line_t3,
+    output [$clog2(SETS)-1:0] tp_alloc_set_t3,
+    output [             3:0] tp_alloc_way_t3,
+    output [             3:0] tp_alloc_src_t3,
+    output [             3:0] tp_alloc_opcode_t3,
+    output [             1:0] tp_alloc_gnt_state_t3,
+    output                    tp_alloc_gnt_data_t3,
+    output                    tp_alloc_gnt_t3,
+    output                    tp_alloc_credit_t3,
+    output [            14:0] tp_alloc_dir_t3,
+    output [             7:0] tp_alloc_snp_targets_t3,
+    output                    tp_alloc_snp_opcode_t3,
+    output                    tp_alloc_victim_t3,
+    output [            41:0] tp_alloc_victim_line_t3,
+    output [            14:0] tp_alloc_victim_dir_t3,
+    output                    tp_alloc_wb_t3,
+    output [             3:0] tp_alloc_wb_idx_t3,
+    input  [             5:0] ms_alloc_idx,
+    output                    tp_merge_valid_t3,
+    output [             5:0] tp_merge_idx_t3,
+
+    input                    ms_retire_valid,
+    input [             5:0] ms_retire_idx,
+    input [$clog2(SETS)-1:0] ms_retire_set,
+
+    input                     ms_cmp_valid,
+    output                    tp_cmp_ready,
+    input  [             5:0] ms_cmp_idx,
+    input  [$clog2(SETS)-1:0] ms_cmp_set,
+    input  [             3:0] ms_cmp_way,
+    input                     ms_cmp_tag_we,
+    input                     ms_cmp_tag_valid,
+    input  [            41:0] ms_cmp_line,
+    input  [            14:0] ms_cmp_dir,
+    output                    tp_cmp_done_valid,
+    output [             5:0] tp_cmp_done_idx,
+
+    output [ 8:0] tp_gntd_avail,
+    output [ 8:0] tp_gntn_avail,
+    input         ms_gntd_take,
+    input  [ 3:0] ms_gntd_dest,
+    input         ms_gntn_valid,
+    output        tp_gntn_ready,
+    input  [52:0] ms_gntn_hdr,
+
+    output       tp_gnt_issue_valid_t4,
+    output [3:0] tp_gnt_issue_dest_t4,
+    input  [7:0] sn_block_src,
+
+    // data array requests
+    output                    tp_dreq_valid_t4,
+    output [             1:0] tp_dreq_op_t4,
+    output [$clog2(SETS)-1:0] tp_dreq_set_t4,
+    output [             3:0] tp_dreq_way_t4,
+    output [           511:0] tp_dreq_data_t4,
+    output [            63:0] tp_dreq_mask_t4,
+    output [             1:0] tp_dreq_poison_t4,
+    output [            52:0] tp_dreq_gnt_hdr_t4,
+    output [             3:0] tp_dreq_wb_idx_t4,
+    output [             3:0] tp_dreq_amo_op_t4,
+    output                    tp_dreq_amo_size_t4,
+    output [             5:0] tp_dreq_amo_offset_t4,
+    input                     dt_hold,
+
+    // writeback entries
+    input         mm_wb_avail,
+    input  [ 3:0] mm_wb_free_idx,
+    output        tp_wb_alloc_t3,
+    output [41:0] tp_wb_line_t3,
+    output        tp_wb_array_t3,
+    output        tp_wb_wait_t3,
+    input         mm_wb_freed
+);
+
+  // the shared constants are included whole
+  /* verilator lint_off UNUSEDPARAM */
+  `include "yl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SW = $clog2(SETS);
+  localparam WAYS = YL2_WAYS;
+  localparam TAG_W = 40 - SW;
+  localparam TAG_DATA_W = TAG_W + 1;
+  localparam TAG_CODE_W = TAG_DATA_W + YL2_WORD_CHECK_W;
+  localparam DIR_W = YL2_DIR_W;
+  localparam STATE_CODE_W = YL2_DIR_W + YL2_DIR_CHECK_W;
+  localparam TAG_ROW_W = WAYS * TAG_DATA_W;
+  localparam STATE_ROW_W = WAYS * DIR_W;
+  localparam SRCS = YL2_SRCS;
+  localparam CREDIT_W = 3;
+  localparam WQ_W = YL2_MSHR_W + SW + YL2_WAY_W + 2 + TAG_W + DIR_W;
+  localparam WQ_DEPTH = 4;
+  localparam SET_LSB = YL2_OFFSET_W + YL2_BANK_W;
+
+  localparam [1:0] DREQ_GRANT = 2'd0;
+  localparam [1:0] DREQ_ATOMIC = 2'd3;
+
+  function [WAYS-1:0] lowest_way;
+    input [WAYS-1:0] vector;
+    begin
+      lowest_way = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
+    end
+  endfunction
+
+  function [3:0] way_number;
+    input [WAYS-1:0] onehot;
+    integer way;
+    begin
+      way_number = 4'd0;
+      for (way = 0; way < WAYS; way = way + 1) begin
+        if (onehot[way]) way_number = way_number | way[3:0];
+      end
+    end
+  endfunction
+
+  // row write of this cycle, from T4 or the completion queue
+  wire                      w_valid;
+  wire    [         SW-1:0] w_set;
+  wire    [       WAYS-1:0] w_tag_mask;
+  wire    [  TAG_ROW_W-1:0] w_tag_data;
+  wire    [       WAYS-1:0] w_state_mask;
+  wire    [STATE_ROW_W-1:0] w_state_data;
+  wire    [       WAYS-1:0] w_oos_mask;
+  wire    [       WAYS-1:0] w_oos_data;
+  wire                      w_repair;
+
+  // T0 hold sources
+  wire                      wq_in_ready;
+  wire                      pick_enable_t0 = dir_init_done && wq_in_ready && !dt_hold;
+
+  // grant credits
+  reg     [   CREDIT_W-1:0] gntd_count                                                [0:SRCS-1];
+  reg     [   CREDIT_W-1:0] gntn_count                                                [0:SRCS-1];
+  reg     [       SRCS-1:0] gntd_ok_t0;
+  reg     [       SRCS-1:0] gntn_ok_t0;
+  reg     [       SRCS-1:0] gntd_avail;
+  reg     [       SRCS-1:0] gntn_avail;
+
+  wire                      pick_valid_t0;
+  wire    [            5:0] pick_slot_t0;
+  wire    [           61:0] pick_hdr_t0;
+  wire                      pick_evict_t0;
+  wire                      pick_ecc_replayed_t0;
+  wire                      pick_take_gntd_t0;
+  wire                      pick_take_gntn_t0;
+  wire    [            3:0] pick_source_t0 = pick_hdr_t0[YL2_REQ_SRC_LSB+:YL2_SRC_W];
+
+  wire                      return_gntd_t3;
+  wire                      return_gntn_t3;
+  reg                       t3_valid;
+  reg     [           61:0] t3_hdr;
+  wire    [            3:0] t3_source = t3_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W];
+
+  reg     [   CREDIT_W-1:0] gntd_next                                                 [0:SRCS-1];
+  reg     [   CREDIT_W-1:0] gntn_next                                                 [0:SRCS-1];
+  reg     [            3:0] dest_id;
+  integer                   dest;
+
+  // a snoop waiting for its targets' grants to leave stops new grants to them
+  wire    [       SRCS-1:0] blocked = {1'b0, sn_block_src};
+
+  always @(*) begin
+    for (dest = 0; dest < SRCS; dest = dest + 1) begin
+      dest_id = dest[3:0];
+      gntd_avail[dest] = (gntd_count[dest] != {CREDIT_W{1'b0}});
+      gntn_avail[dest] = (gntn_count[dest] != {CREDIT_W{1'b0}});
+      // the mshr's take has priority over T0
+      gntd_ok_t0[dest] = gntd_avail[dest] && !blocked[dest] &&
+          !(ms_gntd_take && ms_gntd_dest == dest_id &&
+            gntd_count[dest] == {{CREDIT_W - 1{1'b0}}, 1'b1});
+      gntn_ok_t0[dest] = gntn_avail[dest] && !blocked[dest];
+      gntd_next[dest] = gntd_count[dest] + {2'd0, xb_gntd_credit[dest]} +
+          {2'd0, return_gntd_t3 && t3_source == dest_id} -
+          {2'd0, ms_gntd_take && ms_gntd_dest == dest_id} -
+          {2'd0, pick_take_gntd_t0 && pick_source_t0 == dest_id};
+      gntn_next[dest] = gntn_count[dest] + {2'd0, xb_gntn_credit[dest]} +
+          {2'd0, return_gntn_t3 && t3_source == dest_id} -
+          {2'd0, pick_take_gntn_t0 && pick_source_t0 == dest_id};
+    end
+  end
+
+  assign tp_gntd_avail = gntd_avail;
+  assign tp_gntn_avail = gntn_avail;
+
+  integer counter;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (counter = 0; counter < SRCS; counter = counter + 1) begin
+        gntd_count[counter] <= YL2_GNTD_SLOTS[CREDIT_W-1:0];
+        gntn_count[counter] <= YL2_GNTN_SLOTS[CREDIT_W-1:0];
+      end
+    end else begin
+      for (counter = 0; counter < SRCS; counter = counter + 1) begin
+        gntd_count[counter] <= gntd_next[counter];
+        gntn_count[counter] <= gntn_next[counter];
+      end
+    end
+  end
+
+  // input queue and T0 choice
+  wire         done_valid_t3 = t3_valid;
+  reg  [  5:0] t3_slot;
+  wire [  1:0] done_action_t3;
+  wire [  1:0] done_wait_t3;
+  wire [  5:0] done_entry_t3;
+  wire         done_ecc_t3;
+  wire [511:0] payload_data_t4;
+  wire [ 63:0] payload_mask_t4;
+  wire [  1:0] payload_poison_t4;
+
+  yl2_tagpipe_inq #(
+      .SETS  (SETS),
+      .AMO_EN(AMO_EN)
+  ) u_inq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .xb_req_valid        (xb_req_valid),
+      .xb_req_hdr          (xb_req_hdr),
+      .xb_req_data         (xb_req_data),
+      .xb_req_mask         (xb_req_mask),
+      .xb_req_poison       (xb_req_poison),
+      .xb_req_last         (xb_req_last),
+      .xb_evict_valid      (xb_evict_valid),
+      .xb_evict_hdr        (xb_evict_hdr),
+      .xb_evict_data       (xb_evict_data),
+      .xb_evict_poison     (xb_evict_poison),
+      .xb_evict_last       (xb_evict_last),
+      .bk_req_credit       (bk_req_credit),
+      .bk_evict_credit     (bk_evict_credit),
+      .pick_enable_t0      (pick_enable_t0),
+      .gntd_ok_t0          (gntd_ok_t0),
+      .gntn_ok_t0          (gntn_ok_t0),
+      .pick_valid_t0       (pick_valid_t0),
+      .pick_slot_t0        (pick_slot_t0),
+      .pick_hdr_t0         (pick_hdr_t0),
+      .pick_evict_t0       (pick_evict_t0),
+      .pick_ecc_replayed_t0(pick_ecc_replayed_t0),
+      .pick_take_gntd_t0   (pick_take_gntd_t0),
+      .pick_take_gntn_t0   (pick_take_gntn_t0),
+      .done_valid_t3       (done_valid_t3),
+      .done_slot_t3        (t3_slot),
+      .done_action_t3      (done_action_t3),
+      .done_wait_t3        (done_wait_t3),
+      .done_entry_t3       (done_entry_t3),
+      .done_ecc_t3         (done_ecc_t3),
+      .ms_retire_valid     (ms_retire_valid),
+      .ms_retire_idx       (ms_retire_idx),
+      .ms_retire_set       (ms_retire_set),
+      .mm_wb_freed         (mm_wb_freed),
+      .payload_data_t4     (payload_data_t4),
+      .payload_mask_t4     (payload_mask_t4),
+      .payload_poison_t4   (payload_poison_t4)
+  );
+
+  assign tp_dir_ren_t0   = pick_valid_t0;
+  assign tp_dir_raddr_t0 = pick_hdr_t0[SET_LSB+:SW];
+
+  // T1
+  reg        t1_valid;
+  reg [ 5:0] t1_slot;
+  reg [61:0] t1_hdr;
+  reg        t1_evict;
+  reg        t1_ecc_replayed;
+  reg        t1_took_gntd;
+  reg        t1_took_gntn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid        <= 1'b0;
+      t1_slot         <= 6'd0;
+      t1_hdr          <= 62'd0;
+      t1_evict        <= 1'b0;
+      t1_ecc_replayed <= 1'b0;
+      t1_took_gntd    <= 1'b0;
+      t1_took_gntn    <= 1'b0;
+    end else begin
+      t1_valid        <= pick_valid_t0;
+      t1_slot         <= pick_slot_t0;
+      t1_hdr          <= pick_hdr_t0;
+      t1_evict        <= pick_evict_t0;
+      t1_ecc_replayed <= pick_ecc_replayed_t0;
+      t1_took_gntd    <= pick_take_gntd_t0;
+      t1_took_gntn    <= pick_take_gntn_t0;
+    end
+  end
+
+  // T2
+  reg                         t2_valid;
+  reg [                  5:0] t2_slot;
+  reg [                 61:0] t2_hdr;
+  reg                         t2_evict;
+  reg                         t2_ecc_replayed;
+  reg                         t2_took_gntd;
+  reg                         t2_took_gntn;
+  reg [  WAYS*TAG_CODE_W-1:0] t2_tag_code;
+  reg [WAYS*STATE_CODE_W-1:0] t2_state_code;
+  reg [             WAYS-1:0] t2_oos;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid        <= 1'b0;
+      t2_slot         <= 6'd0;
+      t2_hdr          <= 62'd0;
+      t2_evict        <= 1'b0;
+      t2_ecc_replayed <= 1'b0;
+      t2_took_gntd    <= 1'b0;
+      t2_took_gntn    <= 1'b0;
+    end else begin
+      t2_valid        <= t1_valid;
+      t2_slot         <= t1_slot;
+      t2_hdr          <= t1_hdr;
+      t2_evict        <= t1_evict;
+      t2_ecc_replayed <= t1_ecc_replayed;
+      t2_took_gntd    <= t1_took_gntd;
+      t2_took_gntn    <= t1_took_gntn;
+    end
+  end
+
+  always @(posedge clk) begin
+    t2_tag_code   <= dir_tag_code_t1;
+    t2_state_code <= dir_state_code_t1;
+    t2_oos        <= dir_oos_t1;
+  end
+
+  wire [41:0] line_t2 = t2_hdr[YL2_ADDR_W-1:YL2_OFFSET_W];
+  wire [SW-1:0] set_t2 = t2_hdr[SET_LSB+:SW];
+  wire [TAG_W-1:0] tag_t2 = t2_hdr[YL2_ADDR_W-1-:TAG_W];
+
+  // check and compare on the corrected words
+  wire [TAG_ROW_W-1:0] tag_fixed_t2;
+  wire [STATE_ROW_W-1:0] state_fixed_t2;
+  wire [WAYS*YL2_WORD_CHECK_W-1:0] tag_syndrome_t2;
+  wire [WAYS*YL2_DIR_CHECK_W-1:0] state_syndrome_t2;
+  wire [WAYS-1:0] tag_err_single_t2;
+  wire [WAYS-1:0] tag_err_double_t2;
+  wire [WAYS-1:0] state_err_single_t2;
+  wire [WAYS-1:0] state_err_double_t2;
+  wire [WAYS-1:0] way_match_t2;
+
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_check
+      wire tag_single;
+      wire tag_double;
+      wire tag_poison;
+      wire state_single;
+      wire state_double;
+      wire state_poison;
+      wire in_service = !t2_oos[way];
+
+      yl2_secded_dec #(
+          .DATA_W (TAG_DATA_W),
+          .CHECK_W(YL2_WORD_CHECK_W)
+      ) u_tag_dec (
+          .code_in   (t2_tag_code[way*TAG_CODE_W+:TAG_CODE_W]),
+          .data_out  (tag_fixed_t2[way*TAG_DATA_W+:TAG_DATA_W]),
+          .syndrome  (tag_syndrome_t2[way*YL2_WORD_CHECK_W+:YL2_WORD_CHECK_W]),
+          .err_single(tag_single),
+          .err_double(tag_double),
+          .poison    (tag_poison)
+      );
+
+      yl2_secded_dec #(
+          .DATA_W (DIR_W),
+          .CHECK_W(YL2_DIR_CHECK_W)
+      ) u_state_dec (
+          .code_in   (t2_state_code[way*STATE_CODE_W+:STATE_CODE_W]),
+          .data_out  (state_fixed_t2[way*DIR_W+:DIR_W]),
+          .syndrome  (state_syndrome_t2[way*YL2_DIR_CHECK_W+:YL2_DIR_CHECK_W]),
+          .err_single(state_single),
+          .err_double(state_double),
+          .poison    (state_poison)
+      );
+
+      // a poison pattern is never written here, so it counts as uncorrectable
+      assign tag_err_single_t2[way] = in_service && tag_single;
+      assign tag_err_double_t2[way] = in_service && (tag_double || tag_poison);
+      assign state_err_single_t2[way] = in_service && state_single;
+      assign state_err_double_t2[way] = in_service && (state_double || state_poison);
+      assign way_match_t2[way] = in_service && !tag_err_double_t2[way] &&
+          tag_fixed_t2[way*TAG_DATA_W+TAG_W] &&
+          (tag_fixed_t2[way*TAG_DATA_W+:TAG_W] == tag_t2);
+    end
+  endgenerate
+
+  wire [WAYS-1:0] hit_onehot_t2 = lowest_way(way_match_t2);
+  wire [WAYS-1:0] fatal_ways_t2 = tag_err_double_t2 | state_err_double_t2;
+  wire [WAYS-1:0] single_ways_t2 = tag_err_single_t2 | state_err_single_t2;
+  wire [WAYS-1:0] report_onehot_t2 = (fatal_ways_t2 != 16'd0) ? lowest_way(
+      fatal_ways_t2
+  ) : lowest_way(
+      single_ways_t2
+  );
+  wire [3:0] report_way_t2 = way_number(report_onehot_t2);
+  wire report_tag_t2 = |(report_onehot_t2 & (tag_err_single_t2 | tag_err_double_t2));
+  wire [7:0] report_syndrome_t2 = report_tag_t2 ?
+      {1'b0, tag_syndrome_t2[report_way_t2*YL2_WORD_CHECK_W+:YL2_WORD_CHECK_W]} :
+      {2'b00, state_syndrome_t2[report_way_t2*YL2_DIR_CHECK_W+:YL2_DIR_CHECK_W]};
+
+  // entry lookup
+  assign tp_cam_line_t2 = line_t2;
+  assign tp_cam_set_t2  = set_t2;
+
+  // the lookup one ahead and wake events seen in T2
+  wire same_line_t2 = t3_valid && (t3_hdr[YL2_ADDR_W-1:YL2_OFFSET_W] == line_t2);
+  wire same_set_t2 = t3_valid && (t3_hdr[SET_LSB+:SW] == set_t2);
+  wire race_entry_t2 = ms_retire_valid && ms_cam_hit_t2 && (ms_retire_idx == ms_cam_idx_t2);
+  wire race_maint_t2 = ms_retire_valid && (ms_retire_idx == YL2_MSHR_MAINT);
+  wire race_set_t2 = ms_retire_valid && (ms_retire_set == set_t2);
+
+  // rows written this cycle are merged on the way to T3
+  wire w_hits_t2 = w_valid && (w_set == set_t2);
+  wire [WAYS-1:0] w_tag_t2 = w_hits_t2 ? w_tag_mask : 16'd0;
+  wire [WAYS-1:0] w_state_t2 = w_hits_t2 ? w_state_mask : 16'd0;
+  wire [WAYS-1:0] w_oos_t2 = w_hits_t2 ? w_oos_mask : 16'd0;
+
+  reg [TAG_ROW_W-1:0] tag_merged_t2;
+  reg [STATE_ROW_W-1:0] state_merged_t2;
+  integer index;
+  always @(*) begin
+    for (index = 0; index < WAYS; index = index + 1) begin
+      tag_merged_t2[index*TAG_DATA_W+:TAG_DATA_W] = w_tag_t2[index] ?
+          w_tag_data[index*TAG_DATA_W+:TAG_DATA_W] : tag_fixed_t2[index*TAG_DATA_W+:TAG_DATA_W];
+      state_merged_t2[index*DIR_W+:DIR_W] = w_state_t2[index] ?
+          w_state_data[index*DIR_W+:DIR_W] : state_fixed_t2[index*DIR_W+:DIR_W];
+    end
+  end
+
+  // T3
+  reg                   t3_evict;
+  reg                   t3_ecc_replayed;
+  reg                   t3_took_gntd;
+  reg                   t3_took_gntn;
+  reg                   t3_hit;
+  reg [           15:0] t3_hit_onehot;
+  reg [            3:0] t3_hit_way;
+  reg [           15:0] t3_tag_err_single;
+  reg [           15:0] t3_tag_err_double;
+  reg [           15:0] t3_state_err_single;
+  reg [           15:0] t3_state_err_double;
+  reg [            3:0] t3_err_way;
+  reg [            7:0] t3_err_syndrome;
+  reg                   t3_repair_seen;
+  reg                   t3_cam_hit;
+  reg [            5:0] t3_cam_idx;
+  reg                   t3_cam_victim;
+  reg                   t3_cam_mergeable;
+  reg [           15:0] t3_set_ways;
+  reg                   t3_same_line;
+  reg                   t3_same_set;
+  reg                   t3_race_entry;
+  reg                   t3_race_maint;
+  reg                   t3_race_any;
+  reg                   t3_race_set;
+  reg                   t3_race_wb;
+  reg [  TAG_ROW_W-1:0] t3_tag;
+  reg [STATE_ROW_W-1:0] t3_state;
+  reg [       WAYS-1:0] t3_oos;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t3_valid            <= 1'b0;
+      t3_slot             <= 6'd0;
+      t3_hdr              <= 62'd0;
+      t3_evict            <= 1'b0;
+      t3_ecc_replayed     <= 1'b0;
+      t3_took_gntd        <= 1'b0;
+      t3_took_gntn        <= 1'b0;
+      t3_hit              <= 1'b0;
+      t3_hit_onehot       <= 16'd0;
+      t3_hit_way          <= 4'd0;
+      t3_tag_err_single   <= 16'd0;
+      t3_tag_err_double   <= 16'd0;
+      t3_state_err_single <= 16'd0;
+      t3_state_err_double <= 16'd0;
+      t3_err_way          <= 4'd0;
+      t3_err_syndrome     <= 8'd0;
+      t3_repair_seen      <= 1'b0;
+      t3_cam_hit          <= 1'b0;
+      t3_cam_idx          <= 6'd0;
+      t3_cam_victim       <= 1'b0;
+      t3_cam_mergeable    <= 1'b0;
+      t3_set_ways         <= 16'd0;
+      t3_same_line        <= 1'b0;
+      t3_same_set         <= 1'b0;
+      t3_race_entry       <= 1'b0;
+      t3_race_maint       <= 1'b0;
+      t3_race_any         <= 1'b0;
+      t3_race_set         <= 1'b0;
+      t3_race_wb          <= 1'b0;
+    end else begin
+      t3_valid            <= t2_valid;
+      t3_slot             <= t2_slot;
+      t3_hdr              <= t2_hdr;
+      t3_evict            <= t2_evict;
+      t3_ecc_replayed     <= t2_ecc_replayed;
+      t3_took_gntd        <= t2_took_gntd;
+      t3_took_gntn        <= t2_took_gntn;
+      t3_hit              <= |way_match_t2;
+      t3_hit_onehot       <= hit_onehot_t2;
+      t3_hit_way          <= way_number(hit_onehot_t2);
+      t3_tag_err_single   <= tag_err_single_t2 & ~w_tag_t2;
+      t3_tag_err_double   <= tag_err_double_t2 & ~w_tag_t2;
+      t3_state_err_single <= state_err_single_t2 & ~w_state_t2;
+      t3_state_err_double <= state_err_double_t2 & ~w_state_t2;
+      t3_err_way          <= report_way_t2;
+      t3_err_syndrome     <= report_syndrome_t2;
+      t3_repair_seen      <= w_hits_t2 && w_repair;
+      t3_cam_hit          <= ms_cam_hit_t2;
+      t3_cam_idx          <= ms_cam_idx_t2;
+      t3_cam_victim       <= ms_cam_victim_t2;
+      t3_cam_mergeable    <= ms_cam_mergeable_t2;
+      t3_set_ways         <= ms_set_ways_t2;
+      t3_same_line        <= same_line_t2;
+      t3_same_set         <= same_set_t2;
+      t3_race_entry       <= race_entry_t2;
+      t3_race_maint       <= race_maint_t2;
+      t3_race_any         <= ms_retire_valid;
+      t3_race_set         <= race_set_t2;
+      t3_race_wb          <= mm_wb_freed;
+    end
+  end
+
+  always @(posedge clk) begin
+    t3_tag   <= tag_merged_t2;
+    t3_state <= state_merged_t2;
+    t3_oos   <= (t2_oos & ~w_oos_t2) | (w_oos_data & w_oos_t2);
+  end
+
+  // T3 sees the row write of its own cycle
+  wire [SW-1:0] set_t3 = t3_hdr[SET_LSB+:SW];
+  wire w_hits_t3 = w_valid && (w_set == set_t3);
+  wire [WAYS-1:0] w_tag_t3 = w_hits_t3 ? w_tag_mask : 16'd0;
+  wire [WAYS-1:0] w_state_t3 = w_hits_t3 ? w_state_mask : 16'd0;
+  wire [WAYS-1:0] w_oos_t3 = w_hits_t3 ? w_oos_mask : 16'd0;
+
+  reg [TAG_ROW_W-1:0] row_tag_t3;
+  reg [STATE_ROW_W-1:0] row_state_t3;
+  always @(*) begin
+    for (index = 0; index < WAYS; index = index + 1) begin
+      row_tag_t3[index*TAG_DATA_W+:TAG_DATA_W] = w_tag_t3[index] ?
+          w_tag_data[index*TAG_DATA_W+:TAG_DATA_W] : t3_tag[index*TAG_DATA_W+:TAG_DATA_W];
+      row_state_t3[index*DIR_W+:DIR_W] = w_state_t3[index] ?
+          w_state_data[index*DIR_W+:DIR_W] : t3_state[index*DIR_W+:DIR_W];
+    end
+  end
+
+  wire [       WAYS-1:0] row_oos_t3 = (t3_oos & ~w_oos_t3) | (w_oos_data & w_oos_t3);
+  wire                   ecc_stale_t3 = t3_repair_seen || (w_hits_t3 && w_repair);
+
+  // decision
+  wire                   row_write_t3;
+  wire                   row_repair_t3;
+  wire [       WAYS-1:0] row_tag_mask_t3;
+  wire [  TAG_ROW_W-1:0] row_tag_data_t3;
+  wire [       WAYS-1:0] row_state_mask_t3;
+  wire [STATE_ROW_W-1:0] row_state_data_t3;
+  wire [       WAYS-1:0] row_oos_mask_t3;
+  wire                   dreq_valid_t3;
+  wire [            1:0] dreq_op_t3;
+  wire [            3:0] dreq_way_t3;
+  wire [            1:0] grant_state_t3;
+  wire                   grant_error_t3;
+  wire                   gntn_valid_t3;
+  wire                   err_valid_t3;
+  wire [            3:0] err_kind_t3;
+  wire [           47:0] err_addr_t3;
+  wire [            3:0] err_way_t3;
+  wire [            7:0] err_syndrome_t3;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   line_held_t3;
+  wire                   acted_t3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                    t4_alloc_valid;
+  reg  [            1:0] t4_alloc_kind;
+  reg  [            5:0] t4_alloc_idx;
+  reg  [            3:0] t4_alloc_way;
+  reg                    t4_merge_valid;
+  reg  [            5:0] t4_merge_idx;
+
+  yl2_tagpipe_dec #(
+      .SETS   (SETS),
+      .PART_EN(PART_EN),
+      .AMO_EN (AMO_EN)
+  ) u_dec (
+      .t3_valid               (t3_valid),
+      .t3_hdr                 (t3_hdr),
+      .t3_evict               (t3_evict),
+      .t3_ecc_replayed        (t3_ecc_replayed),
+      .t3_took_gntd           (t3_took_gntd),
+      .t3_took_gntn           (t3_took_gntn),
+      .row_tag                (row_tag_t3),
+      .row_state              (row_state_t3),
+      .row_oos                (row_oos_t3),
+      .t3_hit                 (t3_hit),
+      .t3_hit_onehot          (t3_hit_onehot),
+      .t3_hit_way             (t3_hit_way),
+      .tag_err_single         (t3_tag_err_single & ~w_tag_t3),
+      .tag_err_double         (t3_tag_err_double & ~w_tag_t3),
+      .state_err_single       (t3_state_err_single & ~w_state_t3),
+      .state_err_double       (t3_state_err_double & ~w_state_t3),
+      .t3_err_way             (t3_err_way),
+      .t3_err_syndrome        (t3_err_syndrome),
+      .ecc_stale              (ecc_stale_t3),
+      .t3_cam_hit             (t3_cam_hit),
+      .t3_cam_idx             (t3_cam_idx),
+      .t3_cam_victim          (t3_cam_victim),
+      .t3_cam_mergeable       (t3_cam_mergeable),
+      .t3_set_ways            (t3_set_ways),
+      .t3_same_line           (t3_same_line),
+      .t3_same_set            (t3_same_set),
+      .t4_alloc_valid         (t4_alloc_valid),
+      .t4_alloc_kind          (t4_alloc_kind),
+      .t4_alloc_idx           (t4_alloc_idx),
+      .t4_alloc_way           (t4_alloc_way),
+      .t4_merge_valid         (t4_merge_valid),
+      .t4_merge_idx           (t4_merge_idx),
+      .t3_race_entry          (t3_race_entry),
+      .t3_race_maint          (t3_race_maint),
+      .t3_race_any            (t3_race_any),
+      .t3_race_set            (t3_race_set),
+      .t3_race_wb             (t3_race_wb),
+      .ms_retire_valid        (ms_retire_valid),
+      .ms_retire_idx          (ms_retire_idx),
+      .ms_retire_set          (ms_retire_set),
+      .mm_wb_freed            (mm_wb_freed),
+      .ms_free_count          (ms_free_count),
+      .ms_maint_free          (ms_maint_free),
+      .ms_alloc_idx           (ms_alloc_idx),
+      .mm_wb_avail            (mm_wb_avail),
+      .mm_wb_free_idx         (mm_wb_free_idx),
+      .cfg_class_of_src       (cfg_class_of_src),
+      .cfg_way_mask           (cfg_way_mask),
+      .tp_alloc_valid_t3      (tp_alloc_valid_t3),
+      .tp_alloc_kind_t3       (tp_alloc_kind_t3),
+      .tp_alloc_line_t3       (tp_alloc_line_t3),
+      .tp_alloc_set_t3        (tp_alloc_set_t3),
+      .tp_alloc_way_t3        (tp_alloc_way_t3),
+      .tp_alloc_src_t3        (tp_alloc_src_t3),
+      .tp_alloc_opcode_t3     (tp_alloc_opcode_t3),
+      .tp_alloc_gnt_state_t3  (tp_alloc_gnt_state_t3),
+      .tp_alloc_gnt_data_t3   (tp_alloc_gnt_data_t3),
+      .tp_alloc_gnt_t3        (tp_alloc_gnt_t3),
+      .tp_alloc_credit_t3     (tp_alloc_credit_t3),
+      .tp_alloc_dir_t3        (tp_alloc_dir_t3),
+      .tp_alloc_snp_targets_t3(tp_alloc_snp_targets_t3),
+      .tp_alloc_snp_opcode_t3 (tp_alloc_snp_opcode_t3),
+      .tp_alloc_victim_t3     (tp_alloc_victim_t3),
+      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3),
+      .tp_alloc_victim_dir_t3 (tp_alloc_victim_dir_t3),
+      .tp_alloc_wb_t3         (tp_alloc_wb_t3),
+      .tp_alloc_wb_idx_t3     (tp_alloc_wb_idx_t3),
+      .tp_merge_valid_t3      (tp_merge_valid_t3),
+      .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_wb_alloc_t3         (tp_wb_alloc_t3),
+      .tp_wb_line_t3          (tp_wb_line_t3),
+      .tp_wb_array_t3         (tp_wb_array_t3),
+      .tp_wb_wait_t3          (tp_wb_wait_t3),
+      .done_action_t3         (done_action_t3),
+      .done_wait_t3           (done_wait_t3),
+      .done_entry_t3          (done_entry_t3),
+      .done_ecc_t3            (done_ecc_t3),
+      .return_gntd_t3         (return_gntd_t3),
+      .return_gntn_t3         (return_gntn_t3),
+      .row_write_t3           (row_write_t3),
+      .row_repair_t3          (row_repair_t3),
+      .row_tag_mask_t3        (row_tag_mask_t3),
+      .row_tag_data_t3        (row_tag_data_t3),
+      .row_state_mask_t3      (row_state_mask_t3),
+      .row_state_data_t3      (row_state_data_t3),
+      .row_oos_mask_t3        (row_oos_mask_t3),
+      .dreq_valid_t3          (dreq_valid_t3),
+      .dreq_op_t3             (dreq_op_t3),
+      .dreq_way_t3            (dreq_way_t3),
+      .grant_state_t3         (grant_state_t3),
+      .grant_error_t3         (grant_error_t3),
+      .gntn_valid_t3          (gntn_valid_t3),
+      .err_valid_t3           (err_valid_t3),
+      .err_kind_t3            (err_kind_t3),
+      .err_addr_t3            (err_addr_t3),
+      .err_way_t3             (err_way_t3),
+      .err_syndrome_t3        (err_syndrome_t3),
+      .line_held_t3           (line_held_t3),
+      .acted_t3               (acted_t3)
+  );
+
+  // T4
+  reg [           61:0] t4_hdr;
+  reg                   t4_row_valid;
+  reg                   t4_row_repair;
+  reg [       WAYS-1:0] t4_tag_mask;
+  reg [  TAG_ROW_W-1:0] t4_tag_data;
+  reg [       WAYS-1:0] t4_state_mask;
+  reg [STATE_ROW_W-1:0] t4_state_data;
+  reg [       WAYS-1:0] t4_oos_mask;
+  reg                   t4_dreq_valid;
+  reg [            1:0] t4_dreq_op;
+  reg [            3:0] t4_dreq_way;
+  reg [            3:0] t4_wb_idx;
+  reg [            1:0] t4_grant_state;
+  reg                   t4_grant_error;
+  reg                   t4_gntn_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t4_hdr          <= 62'd0;
+      t4_row_valid    <= 1'b0;
+      t4_row_repair   <= 1'b0;
+      t4_tag_mask     <= 16'd0;
+      t4_state_mask   <= 16'd0;
+      t4_oos_mask     <= 16'd0;
+      t4_dreq_valid   <= 1'b0;
+      t4_dreq_op      <= 2'd0;
+      t4_dreq_way     <= 4'd0;
+      t4_wb_idx       <= 4'd0;
+      t4_grant_state  <= 2'd0;
+      t4_grant_error  <= 1'b0;
+      t4_gntn_valid   <= 1'b0;
+      t4_alloc_valid  <= 1'b0;
+      t4_alloc_kind   <= 2'd0;
+      t4_alloc_idx    <= 6'd0;
+      t4_alloc_way    <= 4'd0;
+      t4_merge_valid  <= 1'b0;
+      t4_merge_idx    <= 6'd0;
+      tp_err_valid    <= 1'b0;
+      tp_err_kind     <= 4'd0;
+      tp_err_addr     <= 48'd0;
+      tp_err_way      <= 4'd0;
+      tp_err_syndrome <= 8'd0;
+    end else begin
+      t4_hdr          <= t3_hdr;
+      t4_row_valid    <= t3_valid && row_write_t3;
+      t4_row_repair   <= row_repair_t3;
+      t4_tag_mask     <= row_tag_mask_t3;
+      t4_state_mask   <= row_state_mask_t3;
+      t4_oos_mask     <= row_oos_mask_t3;
+      t4_dreq_valid   <= t3_valid && dreq_valid_t3;
+      t4_dreq_op      <= dreq_op_t3;
+      t4_dreq_way     <= dreq_way_t3;
+      t4_wb_idx       <= mm_wb_free_idx;
+      t4_grant_state  <= grant_state_t3;
+      t4_grant_error  <= grant_error_t3;
+      t4_gntn_valid   <= t3_valid && gntn_valid_t3;
+      t4_alloc_valid  <= tp_alloc_valid_t3;
+      t4_alloc_kind   <= tp_alloc_kind_t3;
+      t4_alloc_idx    <= ms_alloc_idx;
+      t4_alloc_way    <= tp_alloc_way_t3;
+      t4_merge_valid  <= tp_merge_valid_t3;
+      t4_merge_idx    <= tp_merge_idx_t3;
+      tp_err_valid    <= t3_valid && err_valid_t3;
+      tp_err_kind     <= err_kind_t3;
+      tp_err_addr     <= err_addr_t3;
+      tp_err_way      <= err_way_t3;
+      tp_err_syndrome <= err_syndrome_t3;
+    end
+  end
+
+  always @(posedge clk) begin
+    t4_tag_data   <= row_tag_data_t3;
+    t4_state_data <= row_state_data_t3;
+  end
+
+  wire [3:0] t4_source = t4_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W];
+  wire [3:0] t4_opcode = t4_hdr[YL2_REQ_OPC_LSB+:YL2_OPC_W];
+  wire [41:0] t4_line = t4_hdr[YL2_ADDR_W-1:YL2_OFFSET_W];
+  wire [SW-1:0] t4_set = t4_hdr[SET_LSB+:SW];
+  wire [52:0] t4_grant_hdr = {t4_source, t4_grant_error, t4_grant_state, t4_opcode, t4_line};
+
+  // data requests and grants
+  assign tp_dreq_valid_t4 = t4_dreq_valid;
+  assign tp_dreq_op_t4 = t4_dreq_op;
+  assign tp_dreq_set_t4 = t4_set;
+  assign tp_dreq_way_t4 = t4_dreq_way;
+  assign tp_dreq_data_t4 = payload_data_t4;
+  assign tp_dreq_mask_t4 = payload_mask_t4;
+  assign tp_dreq_poison_t4 = payload_poison_t4;
+  assign tp_dreq_gnt_hdr_t4 = t4_grant_hdr;
+  assign tp_dreq_wb_idx_t4 = t4_wb_idx;
+  assign tp_dreq_amo_op_t4 = t4_hdr[YL2_REQ_AMO_LSB+:YL2_AMO_W];
+  assign tp_dreq_amo_size_t4 = t4_hdr[YL2_REQ_SIZE64_BIT];
+  assign tp_dreq_amo_offset_t4 = t4_hdr[YL2_OFFSET_W-1:0];
+
+  assign bk_gntn_valid = t4_gntn_valid || ms_gntn_valid;
+  assign bk_gntn_hdr = t4_gntn_valid ? t4_grant_hdr : ms_gntn_hdr;
+  assign tp_gntn_ready = !t4_gntn_valid;
+
+  assign tp_gnt_issue_valid_t4 = t4_gntn_valid ||
+      (t4_dreq_valid && (t4_dreq_op == DREQ_GRANT || t4_dreq_op == DREQ_ATOMIC));
+  assign tp_gnt_issue_dest_t4 = t4_source;
+
+  // completion write queue
+  wire            wq_out_valid;
+  wire [WQ_W-1:0] wq_out;
+  wire            wq_pop = wq_out_valid && !t4_row_valid;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     2:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  yl2_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ms_cmp_valid),
+      .in_ready(wq_in_ready),
+      .in_data({
+        ms_cmp_idx,
+        ms_cmp_set,
+        ms_cmp_way,
+        ms_cmp_tag_we,
+        ms_cmp_tag_valid,
+        ms_cmp_line[YL2_LINE_W-1-:TAG_W],
+        ms_cmp_dir
+      }),
+      .out_valid(wq_out_valid),
+      .out_ready(wq_pop),
+      .out_data(wq_out),
+      .count(wq_count)
+  );
+
+  wire [YL2_MSHR_W-1:0] wq_idx = wq_out[WQ_W-1-:YL2_MSHR_W];
+  wire [SW-1:0] wq_set = wq_out[DIR_W+TAG_W+2+YL2_WAY_W+:SW];
+  wire [YL2_WAY_W-1:0] wq_way = wq_out[DIR_W+TAG_W+2+:YL2_WAY_W];
+  wire wq_tag_we = wq_out[DIR_W+TAG_W+1];
+  wire wq_tag_valid = wq_out[DIR_W+TAG_W];
+  wire [TAG_W-1:0] wq_tag = wq_out[DIR_W+:TAG_W];
+  wire [DIR_W-1:0] wq_dir = wq_out[DIR_W-1:0];
+  wire [YL2_LINE_W-TAG_W-1:0] unused_cmp_line = ms_cmp_line[YL2_LINE_W-TAG_W-1:0];
+  wire [WAYS-1:0] wq_onehot = 16'd1 << wq_way;
+
+  assign tp_cmp_ready       = wq_in_ready;
+  assign tp_cmp_done_valid  = wq_pop;
+  assign tp_cmp_done_idx    = wq_idx;
+
+  // the one row write of the cycle
+  assign w_valid            = t4_row_valid || wq_out_valid;
+  assign w_set              = t4_row_valid ? t4_set : wq_set;
+  assign w_tag_mask         = t4_row_valid ? t4_tag_mask : (wq_tag_we ? wq_onehot : 16'd0);
+  assign w_tag_data         = t4_row_valid ? t4_tag_data : {WAYS{wq_tag_valid, wq_tag}};
+  assign w_state_mask       = t4_row_valid ? t4_state_mask : wq_onehot;
+  assign w_state_data       = t4_row_valid ? t4_state_data : {WAYS{wq_dir}};
+  assign w_oos_mask         = t4_row_valid ? t4_oos_mask : 16'd0;
+  assign w_oos_data         = {WAYS{1'b1}};
+  assign w_repair           = t4_row_valid && t4_row_repair;
+
+  assign tp_dir_wen         = w_valid;
+  assign tp_dir_waddr       = w_set;
+  assign tp_dir_tag_wmask   = w_tag_mask;
+  assign tp_dir_tag_wdata   = w_tag_data;
+  assign tp_dir_state_wmask = w_state_mask;
+  assign tp_dir_state_wdata = w_state_data;
+  assign tp_dir_oos_wmask   = w_oos_mask;
+  assign tp_dir_oos_wdata   = w_oos_data;
+
+endmodule
