@@ -1,0 +1,177 @@
+module yl2_mshr_sva #(
+    parameter int SETS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] tp_alloc_kind_t3,
+    input logic tp_alloc_valid_t3,
+    input logic [5:0] ms_alloc_idx,
+    input logic tp_alloc_gnt_t3,
+    input logic tp_alloc_gnt_data_t3,
+    input logic tp_alloc_credit_t3,
+    input logic tp_alloc_victim_t3,
+    input logic [14:0] tp_alloc_victim_dir_t3,
+    input logic tp_alloc_wb_t3,
+    input logic tp_merge_valid_t3,
+    input logic [5:0] tp_merge_idx_t3,
+    input logic ms_retire_valid,
+    input logic [5:0] ms_retire_idx,
+    input logic [5:0] ms_free_count,
+    input logic [5:0] bk_mshr_busy,
+    input logic ms_maint_free,
+    input logic [32:0] act_q,
+    input logic [32:0] vcam_q,
+    input logic [32:0] fill0_q,
+    input logic [32:0] fill1_q,
+    input logic [32:0] rd_need_q,
+    input logic [32:0] snp_wait_q,
+    input logic [32:0] cmp_sent_q,
+    input logic [32:0] cmp_done_q,
+    input logic [32:0] fill_done,
+    input logic [32:0] cam_line_hit,
+    input logic [32:0] cam_victim_hit,
+    input logic [1:0] ent_kind[0:32],
+    input logic [2:0] ent_mcnt[0:32],
+    input logic [41:0] ent_line[0:32],
+    input logic [41:0] ent_vline[0:32],
+    input logic ms_gntd_take,
+    input logic [3:0] ms_gntd_dest,
+    input logic [8:0] tp_gntd_avail,
+    input logic f1_valid_q,
+    input logic f1_beat_q,
+    input logic [5:0] f1_idx,
+    input logic sn_done_valid,
+    input logic [5:0] sn_done_idx,
+    input logic tp_cmp_done_valid,
+    input logic [5:0] tp_cmp_done_idx,
+    input logic ms_rd_valid,
+    input logic mm_rd_ready,
+    input logic [4:0] ms_rd_id,
+    input logic [41:0] ms_rd_line,
+    input logic ms_cmp_valid,
+    input logic tp_cmp_ready,
+    input logic [5:0] ms_cmp_idx,
+    input logic [14:0] ms_cmp_dir,
+    input logic [41:0] ms_cmp_line,
+    input logic ms_dreq_valid,
+    input logic dt_ms_ready,
+    input logic [52:0] ms_dreq_gnt_hdr,
+    input logic ms_gntn_valid,
+    input logic tp_gntn_ready,
+    input logic [52:0] ms_gntn_hdr,
+    input logic ms_snp_valid,
+    input logic sn_snp_ready,
+    input logic [5:0] ms_snp_idx,
+    input logic [41:0] ms_snp_line,
+    input logic [7:0] ms_snp_targets
+);
+
+  localparam int N = 33;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // allocation and retirement
+  alloc_into_free_entry :
+  assert property (tp_alloc_valid_t3 |-> !act_q[ms_alloc_idx]);
+  alloc_maintenance_entry :
+  assert property (tp_alloc_valid_t3 |-> ((tp_alloc_kind_t3 == 2'd3) == (ms_alloc_idx == 6'd32)));
+  alloc_index_range :
+  assert property (tp_alloc_valid_t3 |-> ms_alloc_idx <= 6'd32);
+  retire_active_entry :
+  assert property (ms_retire_valid |-> act_q[ms_retire_idx]);
+  free_count_matches :
+  assert property (int'(ms_free_count) == 32 - $countones(act_q[31:0]));
+  busy_matches :
+  assert property (int'(bk_mshr_busy) == $countones(act_q[31:0]));
+  maint_free_matches :
+  assert property (ms_maint_free == !act_q[32]);
+
+  // what the tagpipe may hand over
+  noalloc_holds_credit :
+  assert property (tp_alloc_valid_t3 && tp_alloc_kind_t3 == 2'd1 |->
+                   tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 && tp_alloc_credit_t3);
+  dataless_grant_holds_credit :
+  assert property (tp_alloc_valid_t3 && tp_alloc_gnt_t3 && !tp_alloc_gnt_data_t3 |-> tp_alloc_credit_t3);
+  credit_only_with_grant :
+  assert property (tp_alloc_valid_t3 && tp_alloc_credit_t3 |-> tp_alloc_gnt_t3);
+  owned_victim_has_wb :
+  assert property (tp_alloc_valid_t3 && tp_alloc_kind_t3 == 2'd0 && tp_alloc_victim_t3 &&
+                   tp_alloc_victim_dir_t3[14] |-> tp_alloc_wb_t3);
+
+  // merging
+  merge_into_waiting_miss :
+  assert property (tp_merge_valid_t3 |-> act_q[tp_merge_idx_t3] && ent_kind[tp_merge_idx_t3] == 2'd0 &&
+                   !fill_done[tp_merge_idx_t3] && ent_mcnt[tp_merge_idx_t3] < 3'd4);
+
+  // cam
+  cam_single_match :
+  assert property ($onehot0(cam_line_hit | cam_victim_hit));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < N; i++) begin
+        if (act_q[i] && vcam_q[i]) line_and_victim_distinct : assert (ent_line[i] != ent_vline[i]);
+        for (int j = i + 1; j < N; j++) begin
+          if (act_q[i] && act_q[j]) begin
+            no_shared_line : assert (ent_line[i] != ent_line[j]);
+            if (vcam_q[i]) no_shared_victim_i : assert (ent_vline[i] != ent_line[j]);
+            if (vcam_q[j]) no_shared_victim_j : assert (ent_vline[j] != ent_line[i]);
+            if (vcam_q[i] && vcam_q[j]) no_shared_victims : assert (ent_vline[i] != ent_vline[j]);
+          end
+        end
+      end
+    end
+  end
+
+  // credits and fills
+  take_only_when_available :
+  assert property (ms_gntd_take |-> tp_gntd_avail[ms_gntd_dest]);
+  fill_for_reading_entry :
+  assert property (f1_valid_q |-> act_q[f1_idx] && ent_kind[f1_idx] <= 2'd1 && !rd_need_q[f1_idx]);
+  fill_beat_once :
+  assert property (f1_valid_q |-> !(f1_beat_q ? fill1_q[f1_idx] : fill0_q[f1_idx]));
+  fill_beat_order :
+  assert property (f1_valid_q && f1_beat_q |-> fill0_q[f1_idx]);
+
+  // replies from the neighbours
+  snoop_done_for_waiting_entry :
+  assert property (sn_done_valid |-> act_q[sn_done_idx] && snp_wait_q[sn_done_idx]);
+  completion_done_once :
+  assert property (tp_cmp_done_valid |-> act_q[tp_cmp_done_idx] && cmp_sent_q[tp_cmp_done_idx] &&
+                   !cmp_done_q[tp_cmp_done_idx]);
+
+  // handshakes hold until taken
+  rd_stable :
+  assert property (ms_rd_valid && !mm_rd_ready |=> ms_rd_valid && $stable(
+      ms_rd_id
+  ) && $stable(
+      ms_rd_line
+  ));
+  cmp_stable :
+  assert property (ms_cmp_valid && !tp_cmp_ready |=> ms_cmp_valid && $stable(
+      ms_cmp_idx
+  ) && $stable(
+      ms_cmp_dir
+  ) && $stable(
+      ms_cmp_line
+  ));
+  dreq_stable :
+  assert property (ms_dreq_valid && !dt_ms_ready |=> ms_dreq_valid && $stable(ms_dreq_gnt_hdr));
+  gntn_stable :
+  assert property (ms_gntn_valid && !tp_gntn_ready |=> ms_gntn_valid && $stable(ms_gntn_hdr));
+  snp_stable :
+  assert property (ms_snp_valid && !sn_snp_ready |=> ms_snp_valid && $stable(
+      ms_snp_idx
+  ) && $stable(
+      ms_snp_line
+  ) && $stable(
+      ms_snp_targets
+  ));
+  snp_has_targets :
+  assert property (ms_snp_valid |-> ms_snp_targets != 8'd0);
+
+endmodule
+
+bind yl2_mshr yl2_mshr_sva #(.SETS(SETS)) u_mshr_sva (.*);
