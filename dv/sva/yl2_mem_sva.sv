@@ -1,0 +1,139 @@
+module yl2_mem_sva #(
+    parameter int ENTRIES = 16,
+    parameter int LINE_W  = 42,
+    parameter int WB_W    = 4,
+    parameter int ID_W    = 5,
+    parameter int ADDR_W  = 48
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               mm_wb_avail,
+    input logic               tp_wb_alloc_t3,
+    input logic               ms_wb_release_valid,
+    input logic [   WB_W-1:0] ms_wb_release_idx,
+    input logic               dt_wb_valid,
+    input logic [   WB_W-1:0] dt_wb_idx,
+    input logic               sn_wb_valid,
+    input logic [   WB_W-1:0] sn_wb_idx,
+    input logic               ms_rd_valid,
+    input logic               mm_rd_ready,
+    input logic [   ID_W-1:0] ms_rd_id,
+    input logic [ LINE_W-1:0] ms_rd_line,
+    input logic [ ADDR_W-1:0] m_axi_awaddr,
+    input logic [   ID_W-1:0] m_axi_awid,
+    input logic               m_axi_awvalid,
+    input logic               m_axi_awready,
+    input logic [      255:0] m_axi_wdata,
+    input logic               m_axi_wlast,
+    input logic               m_axi_wuser,
+    input logic               m_axi_wvalid,
+    input logic               m_axi_wready,
+    input logic [   ID_W-1:0] m_axi_bid,
+    input logic               m_axi_bvalid,
+    input logic               m_axi_bready,
+    input logic [ ADDR_W-1:0] m_axi_araddr,
+    input logic [   ID_W-1:0] m_axi_arid,
+    input logic               m_axi_arvalid,
+    input logic               m_axi_arready,
+    input logic               m_axi_rvalid,
+    input logic               m_axi_rready,
+    input logic               r_valid_q,
+    input logic               fwd_out_q,
+    input logic               w_inflight_q,
+    input logic [        1:0] w_count,
+    input logic               ar_push,
+    input logic [ LINE_W-1:0] rq_line,
+    input logic               wr_start,
+    input logic [   WB_W-1:0] write_grant_idx,
+    input logic [ENTRIES-1:0] source,
+    input logic [ENTRIES-1:0] wb_valid,
+    input logic [ENTRIES-1:0] wb_array,
+    input logic [ENTRIES-1:0] wb_wait,
+    input logic [ENTRIES-1:0] wb_issued,
+    input logic [ENTRIES-1:0] wb_done,
+    input logic [ LINE_W-1:0] wb_line            [ENTRIES]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // writes of a line still waiting for B, other than the given entry
+  function automatic logic line_write_open(logic [LINE_W-1:0] line, int except);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (entry != except && wb_valid[entry] && wb_issued[entry] && !wb_done[entry] &&
+          wb_line[entry] == line)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // inputs from the rest of the bank
+  alloc_needs_free_entry :
+  assert property (tp_wb_alloc_t3 |-> mm_wb_avail);
+  array_beat_to_array_entry :
+  assert property (dt_wb_valid |-> wb_valid[dt_wb_idx] && wb_array[dt_wb_idx] &&
+                   !wb_issued[dt_wb_idx]);
+  snoop_beat_to_open_entry :
+  assert property (sn_wb_valid |-> wb_valid[sn_wb_idx] && !wb_issued[sn_wb_idx]);
+  release_of_waiting_entry :
+  assert property (ms_wb_release_valid |-> wb_valid[ms_wb_release_idx] &&
+                   wb_wait[ms_wb_release_idx]);
+  read_request_held :
+  assert property (ms_rd_valid && !mm_rd_ready |=> ms_rd_valid && $stable(
+      ms_rd_id
+  ) && $stable(
+      ms_rd_line
+  ));
+
+  // AXI handshakes
+  aw_held :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awid
+  ));
+  w_held :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ) && $stable(
+      m_axi_wuser
+  ));
+  ar_held :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arid
+  ));
+  write_id_range :
+  assert property (m_axi_awvalid |-> int'(m_axi_awid) < ENTRIES);
+  b_for_open_write :
+  assert property (m_axi_bvalid && m_axi_bready |-> int'(m_axi_bid) < ENTRIES &&
+                   wb_valid[m_axi_bid[WB_W-1:0]] && wb_issued[m_axi_bid[WB_W-1:0]] &&
+                   !wb_done[m_axi_bid[WB_W-1:0]]);
+  r_always_ready :
+  assert property (m_axi_rvalid |-> m_axi_rready);
+
+  // buffer rules
+  fill_sources_exclusive :
+  assert property (!(r_valid_q && fwd_out_q));
+  w_queue_space :
+  assert property (w_inflight_q |-> w_count < 2);
+  single_forward_source :
+  assert property ($onehot0(source));
+  one_write_per_line :
+  assert property (wr_start |-> !line_write_open(wb_line[write_grant_idx], int'(write_grant_idx)));
+  no_read_past_write :
+  assert property (ar_push |-> !line_write_open(rq_line, -1));
+
+endmodule
+
+bind yl2_mem yl2_mem_sva #(
+    .ENTRIES(YL2_WB_ENTRIES),
+    .LINE_W (YL2_LINE_W),
+    .WB_W   (YL2_WB_W),
+    .ID_W   (YL2_MEM_ID_W),
+    .ADDR_W (YL2_ADDR_W)
+) u_mem_sva (.*);

@@ -1,0 +1,587 @@
+module tb_mem;
+
+  localparam int LINE_W = 42;
+  localparam int DATA_W = 256;
+  localparam int ID_W = 5;
+  localparam int ADDR_W = 48;
+  localparam int ENTRIES = 16;
+  localparam int READ_IDS = 32;
+  localparam int POOL = 48;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+  logic rst_n;
+
+  logic mm_wb_avail;
+  logic [3:0] mm_wb_free_idx;
+  logic mm_wb_freed;
+  logic tp_wb_alloc_t3;
+  logic [LINE_W-1:0] tp_wb_line_t3;
+  logic tp_wb_array_t3;
+  logic tp_wb_wait_t3;
+  logic ms_rd_valid;
+  logic mm_rd_ready;
+  logic [ID_W-1:0] ms_rd_id;
+  logic [LINE_W-1:0] ms_rd_line;
+  logic mm_fill_valid;
+  logic [ID_W-1:0] mm_fill_id;
+  logic mm_fill_beat;
+  logic [DATA_W-1:0] mm_fill_data;
+  logic mm_fill_poison;
+  logic ms_wb_release_valid;
+  logic [3:0] ms_wb_release_idx;
+  logic dt_wb_valid;
+  logic [3:0] dt_wb_idx;
+  logic dt_wb_beat;
+  logic [DATA_W-1:0] dt_wb_data;
+  logic dt_wb_poison;
+  logic sn_wb_valid;
+  logic [3:0] sn_wb_idx;
+  logic sn_wb_beat;
+  logic [DATA_W-1:0] sn_wb_data;
+  logic sn_wb_poison;
+  logic mm_err_valid;
+  logic [3:0] mm_err_kind;
+  logic [ADDR_W-1:0] mm_err_addr;
+
+  logic [ID_W-1:0] awid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [DATA_W-1:0] wdata;
+  logic [DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic wuser;
+  logic wvalid;
+  logic wready;
+  logic [ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [ID_W-1:0] arid;
+  logic [ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [ID_W-1:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic ruser;
+  logic rvalid;
+  logic rready;
+
+  yl2_mem u_mem (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mm_wb_avail        (mm_wb_avail),
+      .mm_wb_free_idx     (mm_wb_free_idx),
+      .mm_wb_freed        (mm_wb_freed),
+      .tp_wb_alloc_t3     (tp_wb_alloc_t3),
+      .tp_wb_line_t3      (tp_wb_line_t3),
+      .tp_wb_array_t3     (tp_wb_array_t3),
+      .tp_wb_wait_t3      (tp_wb_wait_t3),
+      .ms_rd_valid        (ms_rd_valid),
+      .mm_rd_ready        (mm_rd_ready),
+      .ms_rd_id           (ms_rd_id),
+      .ms_rd_line         (ms_rd_line),
+      .mm_fill_valid      (mm_fill_valid),
+      .mm_fill_id         (mm_fill_id),
+      .mm_fill_beat       (mm_fill_beat),
+      .mm_fill_data       (mm_fill_data),
+      .mm_fill_poison     (mm_fill_poison),
+      .ms_wb_release_valid(ms_wb_release_valid),
+      .ms_wb_release_idx  (ms_wb_release_idx),
+      .dt_wb_valid        (dt_wb_valid),
+      .dt_wb_idx          (dt_wb_idx),
+      .dt_wb_beat         (dt_wb_beat),
+      .dt_wb_data         (dt_wb_data),
+      .dt_wb_poison       (dt_wb_poison),
+      .sn_wb_valid        (sn_wb_valid),
+      .sn_wb_idx          (sn_wb_idx),
+      .sn_wb_beat         (sn_wb_beat),
+      .sn_wb_data         (sn_wb_data),
+      .sn_wb_poison       (sn_wb_poison),
+      .mm_err_valid       (mm_err_valid),
+      .mm_err_kind        (mm_err_kind),
+      .mm_err_addr        (mm_err_addr),
+      .m_axi_awid         (awid),
+      .m_axi_awaddr       (awaddr),
+      .m_axi_awlen        (awlen),
+      .m_axi_awsize       (awsize),
+      .m_axi_awburst      (awburst),
+      .m_axi_awcache      (awcache),
+      .m_axi_awprot       (awprot),
+      .m_axi_awvalid      (awvalid),
+      .m_axi_awready      (awready),
+      .m_axi_wdata        (wdata),
+      .m_axi_wstrb        (wstrb),
+      .m_axi_wlast        (wlast),
+      .m_axi_wuser        (wuser),
+      .m_axi_wvalid       (wvalid),
+      .m_axi_wready       (wready),
+      .m_axi_bid          (bid),
+      .m_axi_bresp        (bresp),
+      .m_axi_bvalid       (bvalid),
+      .m_axi_bready       (bready),
+      .m_axi_arid         (arid),
+      .m_axi_araddr       (araddr),
+      .m_axi_arlen        (arlen),
+      .m_axi_arsize       (arsize),
+      .m_axi_arburst      (arburst),
+      .m_axi_arcache      (arcache),
+      .m_axi_arprot       (arprot),
+      .m_axi_arvalid      (arvalid),
+      .m_axi_arready      (arready),
+      .m_axi_rid          (rid),
+      .m_axi_rdata        (rdata),
+      .m_axi_rresp        (rresp),
+      .m_axi_rlast        (rlast),
+      .m_axi_ruser        (ruser),
+      .m_axi_rvalid       (rvalid),
+      .m_axi_rready       (rready)
+  );
+
+  axi_mem_slave u_slave (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awcache(awcache),
+      .awprot (awprot),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wuser  (wuser),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arcache(arcache),
+      .arprot (arprot),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .ruser  (ruser),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  // writeback entry as the rest of the bank sees it
+  typedef struct {
+    bit                busy;
+    logic [LINE_W-1:0] line;
+    bit                array;
+    bit                waits;
+    bit                snoop;
+    bit [1:0]          array_sent;
+    bit [1:0]          snoop_sent;
+    bit                released;
+    logic [DATA_W:0]   array_beat[2];
+    logic [DATA_W:0]   snoop_beat[2];
+  } entry_t;
+
+  entry_t entries[ENTRIES];
+  logic [LINE_W-1:0] pool[POOL];
+  logic [DATA_W:0] latest[POOL][2];
+  bit line_reading[POOL];
+  int line_allocating;
+  bit read_open[READ_IDS];
+  int read_line[READ_IDS];
+  logic [DATA_W:0] read_expected[READ_IDS][2];
+  bit [1:0] read_got[READ_IDS];
+  bit request_pending;
+  int errors;
+
+  // traffic knobs
+  int alloc_percent;
+  int read_percent;
+  int data_percent;
+  bit traffic_on;
+  bit plain_writebacks;
+
+  // counts
+  int fills;
+  int reads_done;
+  int forwards;
+  int allocations;
+  int drops;
+  int full_cycles;
+  int same_line_chains;
+  int read_errors_seen;
+  int write_errors_seen;
+  int resets;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("tb_mem at %0t: %s", $time, what);
+  endtask
+
+  function automatic logic [DATA_W:0] random_beat(int poison_percent);
+    logic [DATA_W:0] value;
+    for (int word = 0; word < DATA_W / 32; word++) value[word*32+:32] = $urandom();
+    value[DATA_W] = $urandom_range(99) < poison_percent;
+    return value;
+  endfunction
+
+  function automatic int pool_index(logic [LINE_W-1:0] line);
+    for (int i = 0; i < POOL; i++) if (pool[i] == line) return i;
+    return -1;
+  endfunction
+
+  // a line may be read when every entry of it has its data and release
+  function automatic bit line_settled(int index);
+    foreach (entries[i]) begin
+      if (entries[i].busy && entries[i].line == pool[index]) begin
+        if (entries[i].array && entries[i].array_sent != 2'b11) return 0;
+        if (entries[i].snoop && entries[i].snoop_sent != 2'b11) return 0;
+        if (entries[i].waits && !entries[i].released) return 0;
+      end
+    end
+    return line_allocating != index;
+  endfunction
+
+  function automatic int free_entries();
+    int count = 0;
+    for (int i = 0; i < ENTRIES; i++) if (!u_mem.wb_valid[i]) count++;
+    return count;
+  endfunction
+
+  task automatic resync();
+    foreach (entries[i]) entries[i].busy = 0;
+    foreach (read_open[i]) read_open[i] = 0;
+    foreach (line_reading[i]) line_reading[i] = 0;
+    line_allocating = -1;
+    request_pending = 0;
+    u_slave.errors_sent.delete();
+    for (int i = 0; i < POOL; i++) begin
+      latest[i][0] = u_slave.read_beat(pool[i], 0);
+      latest[i][1] = u_slave.read_beat(pool[i], 1);
+    end
+  endtask
+
+  // observe the cycle that ends at this edge, then drive the next one
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // reservation, using the index offered in this cycle
+      if (tp_wb_alloc_t3) begin
+        automatic int index = pool_index(tp_wb_line_t3);
+        automatic entry_t entry;
+        if (entries[mm_wb_free_idx].busy)
+          fail($sformatf("entry %0d handed out twice", mm_wb_free_idx));
+        foreach (entries[i])
+        if (entries[i].busy && entries[i].line == tp_wb_line_t3) same_line_chains++;
+        entry.busy = 1;
+        entry.line = tp_wb_line_t3;
+        entry.array = tp_wb_array_t3;
+        entry.waits = tp_wb_wait_t3;
+        entry.snoop = tp_wb_wait_t3 && $urandom_range(99) < 70;
+        entry.array_sent = 0;
+        entry.snoop_sent = 0;
+        entry.released = 0;
+        for (int beat = 0; beat < 2; beat++) begin
+          entry.array_beat[beat] = random_beat(5);
+          entry.snoop_beat[beat] = random_beat(5);
+        end
+        entries[mm_wb_free_idx] = entry;
+        if (entry.snoop) latest[index] = entry.snoop_beat;
+        else if (entry.array) latest[index] = entry.array_beat;
+        line_allocating = -1;
+        allocations++;
+      end
+
+      if (dt_wb_valid) entries[dt_wb_idx].array_sent[dt_wb_beat] = 1;
+      if (sn_wb_valid) entries[sn_wb_idx].snoop_sent[sn_wb_beat] = 1;
+      if (ms_wb_release_valid) begin
+        entries[ms_wb_release_idx].released = 1;
+        if (!entries[ms_wb_release_idx].array && !entries[ms_wb_release_idx].snoop) begin
+          entries[ms_wb_release_idx].busy = 0;
+          drops++;
+        end
+      end
+      if (bvalid && bready) entries[bid[3:0]].busy = 0;
+
+      if (ms_rd_valid && mm_rd_ready) request_pending = 0;
+      if (!mm_wb_avail) full_cycles++;
+
+      // fills against the model
+      if (mm_fill_valid) begin
+        automatic int id = mm_fill_id;
+        fills++;
+        if (!read_open[id]) fail($sformatf("fill for idle ID %0d", id));
+        else if (read_got[id][mm_fill_beat])
+          fail($sformatf("beat %0d of ID %0d twice", mm_fill_beat, id));
+        else begin
+          read_got[id][mm_fill_beat] = 1;
+          if (u_slave.read_from_memory[id] && u_slave.r_error_sent[id][mm_fill_beat]) begin
+            if (!mm_fill_poison) fail($sformatf("error beat of ID %0d not poisoned", id));
+          end else if ({mm_fill_poison, mm_fill_data} !== read_expected[id][mm_fill_beat]) begin
+            fail($sformatf(
+                 "fill ID %0d beat %0d line %h: got %b/%h expected %b/%h",
+                 id,
+                 mm_fill_beat,
+                 pool[read_line[id]],
+                 mm_fill_poison,
+                 mm_fill_data[31:0],
+                 read_expected[id][mm_fill_beat][DATA_W],
+                 read_expected[id][mm_fill_beat][31:0]
+                 ));
+          end
+          if (read_got[id] == 2'b11) begin
+            read_open[id] = 0;
+            line_reading[read_line[id]] = 0;
+            reads_done++;
+            if (!u_slave.read_from_memory[id]) forwards++;
+          end
+        end
+      end
+
+      // error events in order per kind
+      if (mm_err_valid) begin
+        automatic int match = -1;
+        foreach (u_slave.errors_sent[i])
+        if (match < 0 && u_slave.errors_sent[i].kind == mm_err_kind) match = i;
+        if (match < 0) fail($sformatf("unexpected error event kind %0d", mm_err_kind));
+        else begin
+          if (mm_err_addr !== {u_slave.errors_sent[match].line, 6'b0})
+            fail($sformatf("error event kind %0d address %h", mm_err_kind, mm_err_addr));
+          if (mm_err_kind == 5) read_errors_seen++;
+          else write_errors_seen++;
+          u_slave.errors_sent.delete(match);
+        end
+      end
+
+      // next cycle
+      tp_wb_alloc_t3 <= 0;
+      dt_wb_valid <= 0;
+      sn_wb_valid <= 0;
+      ms_wb_release_valid <= 0;
+
+      if (traffic_on && line_allocating < 0 && $urandom_range(
+              99
+          ) < alloc_percent && free_entries() - int'(tp_wb_alloc_t3) > 0) begin
+        automatic int index = $urandom_range(POOL - 1);
+        automatic bit in_buffer = 0;
+        foreach (entries[i]) if (entries[i].busy && entries[i].line == pool[index]) in_buffer = 1;
+        if (!line_reading[index] && !(plain_writebacks && in_buffer)) begin
+          automatic int kind = plain_writebacks ? 0 : $urandom_range(3);
+          tp_wb_alloc_t3 <= 1;
+          tp_wb_line_t3  <= pool[index];
+          tp_wb_array_t3 <= kind != 3;
+          tp_wb_wait_t3  <= kind >= 2;
+          line_allocating = index;
+        end
+      end
+
+      if ($urandom_range(99) < data_percent) begin
+        automatic int pick = $urandom_range(2 * ENTRIES - 1);
+        for (int step = 0; step < 2 * ENTRIES; step++) begin
+          automatic int slot = (pick + step) % (2 * ENTRIES);
+          if (entries[slot/2].busy && entries[slot/2].array && !entries[slot/2].array_sent[slot%2]) begin
+            dt_wb_valid <= 1;
+            dt_wb_idx <= 4'(slot / 2);
+            dt_wb_beat <= slot % 2;
+            {dt_wb_poison, dt_wb_data} <= entries[slot/2].array_beat[slot%2];
+            break;
+          end
+        end
+      end
+
+      if ($urandom_range(99) < data_percent) begin
+        automatic int pick = $urandom_range(2 * ENTRIES - 1);
+        for (int step = 0; step < 2 * ENTRIES; step++) begin
+          automatic int slot = (pick + step) % (2 * ENTRIES);
+          if (entries[slot/2].busy && entries[slot/2].snoop && !entries[slot/2].snoop_sent[slot%2]) begin
+            sn_wb_valid <= 1;
+            sn_wb_idx <= 4'(slot / 2);
+            sn_wb_beat <= slot % 2;
+            {sn_wb_poison, sn_wb_data} <= entries[slot/2].snoop_beat[slot%2];
+            break;
+          end
+        end
+      end
+
+      // a release follows the snoop data, the array copy may still be on its way
+      if ($urandom_range(99) < data_percent / 2) begin
+        automatic int pick = $urandom_range(ENTRIES - 1);
+        for (int step = 0; step < ENTRIES; step++) begin
+          automatic int slot = (pick + step) % ENTRIES;
+          if (entries[slot].busy && entries[slot].waits && !entries[slot].released &&
+              (!entries[slot].snoop || entries[slot].snoop_sent == 2'b11) &&
+              !(sn_wb_valid && sn_wb_idx == slot)) begin
+            ms_wb_release_valid <= 1;
+            ms_wb_release_idx   <= 4'(slot);
+            break;
+          end
+        end
+      end
+
+      if (!request_pending) begin
+        ms_rd_valid <= 0;
+        if (traffic_on && $urandom_range(99) < read_percent) begin
+          automatic int index = $urandom_range(POOL - 1);
+          automatic int id = $urandom_range(READ_IDS - 1);
+          if (!line_reading[index] && !read_open[id] && line_settled(index)) begin
+            ms_rd_valid <= 1;
+            ms_rd_id <= ID_W'(id);
+            ms_rd_line <= pool[index];
+            request_pending = 1;
+            read_open[id] = 1;
+            read_line[id] = index;
+            read_got[id] = 0;
+            read_expected[id] = latest[index];
+            line_reading[index] = 1;
+            u_slave.read_from_memory[id] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic run_cycles(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    traffic_on = 0;
+    data_percent = 80;
+    u_slave.hold_b = 0;
+    for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+      bit idle = !request_pending;
+      foreach (entries[i]) if (entries[i].busy) idle = 0;
+      foreach (read_open[i]) if (read_open[i]) idle = 0;
+      if (idle && u_mem.wb_valid == 0 && u_slave.reads_open == 0) return;
+      @(posedge clk);
+    end
+    fail("traffic did not drain");
+  endtask
+
+  task automatic check_memory();
+    for (int i = 0; i < POOL; i++)
+      for (int beat = 0; beat < 2; beat++)
+        if (u_slave.read_beat(pool[i], beat) !== latest[i][beat])
+          fail($sformatf("memory line %h beat %0d differs from the last writeback", pool[i], beat));
+  endtask
+
+  task automatic reset_block(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (cycles) @(negedge clk);
+    resync();
+    tp_wb_alloc_t3 = 0;
+    ms_rd_valid = 0;
+    dt_wb_valid = 0;
+    sn_wb_valid = 0;
+    ms_wb_release_valid = 0;
+    rst_n = 1;
+    resets++;
+  endtask
+
+  initial begin
+    errors = 0;
+    traffic_on = 0;
+    plain_writebacks = 0;
+    alloc_percent = 20;
+    read_percent = 30;
+    data_percent = 40;
+    for (int i = 0; i < POOL; i++) begin
+      pool[i] = {$urandom(), $urandom()};
+      // a few lines share their low bits
+      if (i % 6 == 5) pool[i] = {~pool[i-1][LINE_W-1:32], pool[i-1][31:0]};
+    end
+    rst_n = 0;
+    reset_block(5);
+
+    // normal traffic
+    traffic_on = 1;
+    run_cycles(6000);
+
+    // B held until the buffer fills, reads are forwarded meanwhile
+    drain();
+    traffic_on = 1;
+    alloc_percent = 60;
+    plain_writebacks = 1;
+    u_slave.hold_b = 1;
+    run_cycles(2500);
+    u_slave.hold_b = 0;
+    plain_writebacks = 0;
+    alloc_percent = 20;
+    run_cycles(1500);
+    if (full_cycles == 0) fail("writeback buffer never filled");
+    if (u_slave.max_writes_open != 16)
+      fail($sformatf("only %0d writes open at most", u_slave.max_writes_open));
+
+    // every read ID in flight
+    u_slave.read_latency_min = 300;
+    u_slave.read_latency_max = 400;
+    alloc_percent = 5;
+    read_percent = 100;
+    run_cycles(2000);
+    u_slave.read_latency_min = 20;
+    u_slave.read_latency_max = 60;
+    alloc_percent = 20;
+    read_percent = 30;
+    run_cycles(1000);
+    if (u_slave.max_reads_open != 32)
+      fail($sformatf("only %0d reads open at most", u_slave.max_reads_open));
+
+    // error responses
+    u_slave.r_error_percent = 10;
+    u_slave.b_error_percent = 10;
+    run_cycles(4000);
+    u_slave.r_error_percent = 0;
+    u_slave.b_error_percent = 0;
+    drain();
+    check_memory();
+    if (u_slave.errors_sent.size() != 0) fail("error events missing");
+    if (read_errors_seen == 0 || write_errors_seen == 0) fail("no error events seen");
+
+    // reset with traffic in flight, then carry on
+    traffic_on = 1;
+    u_slave.r_gap_percent = 5;
+    run_cycles(1000 + $urandom_range(500));
+    reset_block(3);
+    traffic_on = 1;
+    run_cycles(3000);
+    drain();
+    check_memory();
+
+    if (forwards == 0 || drops == 0 || same_line_chains == 0) fail("a case was never reached");
+    if (u_slave.protocol_errors != 0) fail("AXI slave found protocol errors");
+    $display(
+        "tb_mem: %0d allocations, %0d drops, %0d same-line chains, %0d writes, %0d reads, %0d forwarded",
+        allocations, drops, same_line_chains, u_slave.writes_done, reads_done, forwards);
+    $display(
+        "tb_mem: %0d full cycles, %0d reads and %0d writes open at most, %0d read and %0d write errors, %0d resets",
+        full_cycles, u_slave.max_reads_open, u_slave.max_writes_open, read_errors_seen,
+        write_errors_seen, resets);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

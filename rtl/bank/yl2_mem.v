@@ -1,0 +1,601 @@
+module yl2_mem (
+    clk,
+    rst_n,
+    mm_wb_avail,
+    mm_wb_free_idx,
+    mm_wb_freed,
+    tp_wb_alloc_t3,
+    tp_wb_line_t3,
+    tp_wb_array_t3,
+    tp_wb_wait_t3,
+    ms_rd_valid,
+    mm_rd_ready,
+    ms_rd_id,
+    ms_rd_line,
+    mm_fill_valid,
+    mm_fill_id,
+    mm_fill_beat,
+    mm_fill_data,
+    mm_fill_poison,
+    ms_wb_release_valid,
+    ms_wb_release_idx,
+    dt_wb_valid,
+    dt_wb_idx,
+    dt_wb_beat,
+    dt_wb_data,
+    dt_wb_poison,
+    sn_wb_valid,
+    sn_wb_idx,
+    sn_wb_beat,
+    sn_wb_data,
+    sn_wb_poison,
+    mm_err_valid,
+    mm_err_kind,
+    mm_err_addr,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wuser,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_ruser,
+    m_axi_rvalid,
+    m_axi_rready
+);
+
+  // the shared constants are included whole
+  /* verilator lint_off UNUSEDPARAM */
+  `include "yl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Queue counts and the one-hot write grant are left open, and so is the
+  // ready of the W queue, whose space is reserved before the buffer read.
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam ENTRIES = YL2_WB_ENTRIES;
+  localparam BEAT_W = YL2_DATA_W + 1;
+  localparam READ_IDS = 1 << YL2_MEM_ID_W;
+  localparam [3:0] ERR_KIND_WRITE = 4'd4;
+  localparam [3:0] ERR_KIND_READ = 4'd5;
+
+  input clk;
+  input rst_n;
+
+  output mm_wb_avail;
+  output reg [YL2_WB_W-1:0] mm_wb_free_idx;
+  output mm_wb_freed;
+  input tp_wb_alloc_t3;
+  input [YL2_LINE_W-1:0] tp_wb_line_t3;
+  input tp_wb_array_t3;
+  input tp_wb_wait_t3;
+
+  input ms_rd_valid;
+  output mm_rd_ready;
+  input [YL2_MEM_ID_W-1:0] ms_rd_id;
+  input [YL2_LINE_W-1:0] ms_rd_line;
+  output mm_fill_valid;
+  output [YL2_MEM_ID_W-1:0] mm_fill_id;
+  output mm_fill_beat;
+  output [YL2_DATA_W-1:0] mm_fill_data;
+  output mm_fill_poison;
+  input ms_wb_release_valid;
+  input [YL2_WB_W-1:0] ms_wb_release_idx;
+
+  input dt_wb_valid;
+  input [YL2_WB_W-1:0] dt_wb_idx;
+  input dt_wb_beat;
+  input [YL2_DATA_W-1:0] dt_wb_data;
+  input dt_wb_poison;
+  input sn_wb_valid;
+  input [YL2_WB_W-1:0] sn_wb_idx;
+  input sn_wb_beat;
+  input [YL2_DATA_W-1:0] sn_wb_data;
+  input sn_wb_poison;
+
+  output mm_err_valid;
+  output [3:0] mm_err_kind;
+  output [YL2_ADDR_W-1:0] mm_err_addr;
+
+  output [YL2_MEM_ID_W-1:0] m_axi_awid;
+  output [YL2_ADDR_W-1:0] m_axi_awaddr;
+  output [7:0] m_axi_awlen;
+  output [2:0] m_axi_awsize;
+  output [1:0] m_axi_awburst;
+  output [3:0] m_axi_awcache;
+  output [2:0] m_axi_awprot;
+  output m_axi_awvalid;
+  input m_axi_awready;
+  output [YL2_DATA_W-1:0] m_axi_wdata;
+  output [YL2_STRB_W-1:0] m_axi_wstrb;
+  output m_axi_wlast;
+  output m_axi_wuser;
+  output m_axi_wvalid;
+  input m_axi_wready;
+  // write IDs stay below 16, and only bit 1 of a response tells an error
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [YL2_MEM_ID_W-1:0] m_axi_bid;
+  input [1:0] m_axi_bresp;
+  input [1:0] m_axi_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input m_axi_bvalid;
+  output m_axi_bready;
+  output [YL2_MEM_ID_W-1:0] m_axi_arid;
+  output [YL2_ADDR_W-1:0] m_axi_araddr;
+  output [7:0] m_axi_arlen;
+  output [2:0] m_axi_arsize;
+  output [1:0] m_axi_arburst;
+  output [3:0] m_axi_arcache;
+  output [2:0] m_axi_arprot;
+  output m_axi_arvalid;
+  input m_axi_arready;
+  input [YL2_MEM_ID_W-1:0] m_axi_rid;
+  input [YL2_DATA_W-1:0] m_axi_rdata;
+  input m_axi_rlast;
+  input m_axi_ruser;
+  input m_axi_rvalid;
+  output m_axi_rready;
+
+  // writeback entries
+  reg [ENTRIES-1:0] wb_valid;
+  reg [ENTRIES-1:0] wb_array;
+  reg [ENTRIES-1:0] wb_wait;
+  reg [ENTRIES-1:0] wb_released;
+  reg [ENTRIES-1:0] wb_array_beat0;
+  reg [ENTRIES-1:0] wb_array_beat1;
+  reg [ENTRIES-1:0] wb_snoop_beat0;
+  reg [ENTRIES-1:0] wb_snoop_beat1;
+  reg [ENTRIES-1:0] wb_issued;
+  reg [ENTRIES-1:0] wb_done;
+  reg [YL2_LINE_W-1:0] wb_line[0:ENTRIES-1];
+  // older entries of the same line that have not been freed yet
+  reg [ENTRIES-1:0] wb_after[0:ENTRIES-1];
+
+  reg running_q;
+  reg wr_active;
+  reg [YL2_WB_W-1:0] wr_idx;
+  reg wr_beat;
+  reg fwd_active;
+  reg [YL2_WB_W-1:0] fwd_idx;
+  reg [YL2_MEM_ID_W-1:0] fwd_id;
+  reg fwd_beat;
+
+  wire [ENTRIES-1:0] has_data = wb_array | wb_snoop_beat0 | wb_snoop_beat1;
+  wire [ENTRIES-1:0] data_complete = (~wb_array | (wb_array_beat0 & wb_array_beat1)) &
+      ~(wb_snoop_beat0 ^ wb_snoop_beat1);
+  wire [ENTRIES-1:0] cleared = ~wb_wait | wb_released;
+
+  wire rq_valid;
+  wire rq_ready;
+  wire [YL2_MEM_ID_W-1:0] rq_id;
+  wire [YL2_LINE_W-1:0] rq_line;
+
+  wire [ENTRIES-1:0] write_ready;
+  wire [ENTRIES-1:0] drop;
+  wire [ENTRIES-1:0] free_on_b;
+  wire [ENTRIES-1:0] superseded;
+  wire [ENTRIES-1:0] alloc_match;
+  wire [ENTRIES-1:0] read_match;
+  wire [ENTRIES-1:0] free;
+
+  genvar entry;
+  genvar newer;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      wire [ENTRIES-1:0] newer_with_data;
+      for (newer = 0; newer < ENTRIES; newer = newer + 1) begin : g_newer
+        assign newer_with_data[newer] = wb_valid[newer] && has_data[newer] && wb_after[newer][entry];
+      end
+      assign superseded[entry] = |newer_with_data;
+      assign write_ready[entry] = wb_valid[entry] && !wb_issued[entry] && data_complete[entry] &&
+          has_data[entry] && cleared[entry] && !(|wb_after[entry]);
+      assign drop[entry] = wb_valid[entry] && wb_wait[entry] && wb_released[entry] &&
+          !has_data[entry] && !wb_issued[entry];
+      assign free_on_b[entry] = wb_valid[entry] && wb_done[entry] &&
+          !(fwd_active && fwd_idx == entry);
+      assign alloc_match[entry] = wb_valid[entry] && (wb_line[entry] == tp_wb_line_t3);
+      assign read_match[entry] = wb_valid[entry] && (wb_line[entry] == rq_line);
+    end
+  endgenerate
+
+  assign free = drop | free_on_b;
+
+  // lowest free entry
+  integer i;
+  always @(*) begin
+    mm_wb_free_idx = {YL2_WB_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!wb_valid[i]) mm_wb_free_idx = i[YL2_WB_W-1:0];
+    end
+  end
+
+  assign mm_wb_avail = ~&wb_valid;
+  assign mm_wb_freed = |free;
+
+  // write issue order
+  wire write_grant_valid;
+  wire [YL2_WB_W-1:0] write_grant_idx;
+  wire aw_in_ready;
+  wire wr_start = !wr_active && write_grant_valid && aw_in_ready;
+
+  yl2_rr_arb #(
+      .N(ENTRIES)
+  ) u_write_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (write_ready),
+      .advance    (wr_start),
+      .grant      (),
+      .grant_valid(write_grant_valid),
+      .grant_idx  (write_grant_idx)
+  );
+
+  // reads: forward from the youngest entry holding the line, else memory
+  wire [ENTRIES-1:0] source = read_match & has_data & ~superseded & ~wb_done;
+  wire forward = |source;
+  wire source_complete = |(source & data_complete);
+  reg [YL2_WB_W-1:0] source_idx;
+  always @(*) begin
+    source_idx = {YL2_WB_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (source[i]) source_idx = source_idx | i[YL2_WB_W-1:0];
+    end
+  end
+
+  wire ar_in_ready;
+  wire fwd_start = rq_valid && forward && source_complete && !fwd_active;
+  wire ar_push = rq_valid && !forward && ar_in_ready;
+  assign rq_ready = fwd_start || ar_push;
+
+  yl2_fifo #(
+      .WIDTH(YL2_MEM_ID_W + YL2_LINE_W),
+      .DEPTH(2)
+  ) u_read_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ms_rd_valid),
+      .in_ready (mm_rd_ready),
+      .in_data  ({ms_rd_id, ms_rd_line}),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_data ({rq_id, rq_line}),
+      .count    ()
+  );
+
+  // buffer read port, forwarding first but never into a cycle with an R beat
+  wire [1:0] w_count;
+  reg w_inflight_q;
+  reg w_last_q;
+  reg fwd_out_q;
+  reg [YL2_MEM_ID_W-1:0] fwd_out_id_q;
+  reg fwd_out_beat_q;
+  reg use_snoop_q;
+
+  wire fwd_read = fwd_active && !m_axi_rvalid;
+  wire w_space = ({1'b0, w_count} + {2'b00, w_inflight_q}) < 3'd2;
+  wire w_read = !fwd_read && wr_active && w_space;
+  wire buffer_ren = fwd_read || w_read;
+  wire [YL2_WB_W-1:0] read_idx = fwd_read ? fwd_idx : wr_idx;
+  wire read_beat = fwd_read ? fwd_beat : wr_beat;
+  wire read_snoop = read_beat ? wb_snoop_beat1[read_idx] : wb_snoop_beat0[read_idx];
+
+  wire [BEAT_W-1:0] array_copy;
+  wire [BEAT_W-1:0] snoop_copy;
+
+  yl2_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2 * ENTRIES)
+  ) u_array_copy_ram (
+      .clk  (clk),
+      .ren  (buffer_ren),
+      .raddr({read_idx, read_beat}),
+      .rdata(array_copy),
+      .wen  (dt_wb_valid),
+      .waddr({dt_wb_idx, dt_wb_beat}),
+      .wdata({dt_wb_poison, dt_wb_data}),
+      .wmask({BEAT_W{1'b1}})
+  );
+
+  yl2_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2 * ENTRIES)
+  ) u_snoop_copy_ram (
+      .clk  (clk),
+      .ren  (buffer_ren),
+      .raddr({read_idx, read_beat}),
+      .rdata(snoop_copy),
+      .wen  (sn_wb_valid),
+      .waddr({sn_wb_idx, sn_wb_beat}),
+      .wdata({sn_wb_poison, sn_wb_data}),
+      .wmask({BEAT_W{1'b1}})
+  );
+
+  wire [BEAT_W-1:0] buffer_beat = use_snoop_q ? snoop_copy : array_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_inflight_q <= 1'b0;
+      fwd_out_q    <= 1'b0;
+    end else begin
+      w_inflight_q <= w_read;
+      fwd_out_q    <= fwd_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buffer_ren) begin
+      use_snoop_q    <= read_snoop;
+      w_last_q       <= read_beat;
+      fwd_out_id_q   <= fwd_id;
+      fwd_out_beat_q <= read_beat;
+    end
+  end
+
+  // write address and data
+  wire [  YL2_WB_W-1:0] aw_idx;
+  wire [YL2_LINE_W-1:0] aw_line;
+
+  yl2_fifo #(
+      .WIDTH(YL2_WB_W + YL2_LINE_W),
+      .DEPTH(2)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_start),
+      .in_ready (aw_in_ready),
+      .in_data  ({write_grant_idx, wb_line[write_grant_idx]}),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data ({aw_idx, aw_line}),
+      .count    ()
+  );
+
+  yl2_fifo #(
+      .WIDTH(BEAT_W + 1),
+      .DEPTH(2)
+  ) u_w_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_inflight_q),
+      .in_ready (),
+      .in_data  ({w_last_q, buffer_beat}),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data ({m_axi_wlast, m_axi_wuser, m_axi_wdata}),
+      .count    (w_count)
+  );
+
+  assign m_axi_awid    = {{YL2_MEM_ID_W - YL2_WB_W{1'b0}}, aw_idx};
+  assign m_axi_awaddr  = {aw_line, {YL2_OFFSET_W{1'b0}}};
+  assign m_axi_awlen   = 8'd1;
+  assign m_axi_awsize  = 3'd5;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_wstrb   = {YL2_STRB_W{1'b1}};
+
+  // read address
+  wire [YL2_LINE_W-1:0] ar_line;
+
+  yl2_fifo #(
+      .WIDTH(YL2_MEM_ID_W + YL2_LINE_W),
+      .DEPTH(2)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push),
+      .in_ready (ar_in_ready),
+      .in_data  ({rq_id, rq_line}),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data ({m_axi_arid, ar_line}),
+      .count    ()
+  );
+
+  assign m_axi_araddr  = {ar_line, {YL2_OFFSET_W{1'b0}}};
+  assign m_axi_arlen   = 8'd1;
+  assign m_axi_arsize  = 3'd5;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+
+  // read data, registered once and merged with forwarded beats
+  reg r_valid_q;
+  reg [YL2_MEM_ID_W-1:0] r_id_q;
+  reg r_beat_q;
+  reg [YL2_DATA_W-1:0] r_data_q;
+  reg r_poison_q;
+  reg r_error_q;
+  wire r_take = m_axi_rvalid && m_axi_rready;
+  wire r_error = m_axi_rresp[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_error_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_take;
+      r_error_q <= r_take && r_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      r_id_q     <= m_axi_rid;
+      r_beat_q   <= m_axi_rlast;
+      r_data_q   <= m_axi_rdata;
+      r_poison_q <= r_error || m_axi_ruser;
+    end
+  end
+
+  assign m_axi_rready   = running_q;
+  assign mm_fill_valid  = r_valid_q || fwd_out_q;
+  assign mm_fill_id     = r_valid_q ? r_id_q : fwd_out_id_q;
+  assign mm_fill_beat   = r_valid_q ? r_beat_q : fwd_out_beat_q;
+  assign mm_fill_data   = r_valid_q ? r_data_q : buffer_beat[YL2_DATA_W-1:0];
+  assign mm_fill_poison = r_valid_q ? r_poison_q : buffer_beat[YL2_DATA_W];
+
+  // line of every read in flight, for the error log
+  wire [YL2_LINE_W-1:0] r_error_line;
+
+  yl2_ram_1r1w #(
+      .WIDTH(YL2_LINE_W),
+      .DEPTH(READ_IDS)
+  ) u_read_lines (
+      .clk  (clk),
+      .ren  (r_take),
+      .raddr(m_axi_rid),
+      .rdata(r_error_line),
+      .wen  (ar_push),
+      .waddr(rq_id),
+      .wdata(rq_line),
+      .wmask({YL2_LINE_W{1'b1}})
+  );
+
+  // write responses
+  reg b_error_q;
+  reg [YL2_LINE_W-1:0] b_error_line_q;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+  wire [YL2_WB_W-1:0] b_idx = m_axi_bid[YL2_WB_W-1:0];
+
+  // A write error waits while a read error takes the single event output, and
+  // B is held meanwhile so that no second write error is lost.
+  assign m_axi_bready = running_q && !b_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_error_q <= 1'b0;
+    end else if (b_take && m_axi_bresp[1]) begin
+      b_error_q <= 1'b1;
+    end else if (!r_error_q) begin
+      b_error_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_take && m_axi_bresp[1]) b_error_line_q <= wb_line[b_idx];
+  end
+
+  assign mm_err_valid = r_error_q || b_error_q;
+  assign mm_err_kind  = r_error_q ? ERR_KIND_READ : ERR_KIND_WRITE;
+  assign mm_err_addr  = {r_error_q ? r_error_line : b_error_line_q, {YL2_OFFSET_W{1'b0}}};
+
+  // issue and forward engines
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q  <= 1'b0;
+      wr_active  <= 1'b0;
+      wr_idx     <= {YL2_WB_W{1'b0}};
+      wr_beat    <= 1'b0;
+      fwd_active <= 1'b0;
+      fwd_idx    <= {YL2_WB_W{1'b0}};
+      fwd_id     <= {YL2_MEM_ID_W{1'b0}};
+      fwd_beat   <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+
+      if (wr_start) begin
+        wr_active <= 1'b1;
+        wr_idx    <= write_grant_idx;
+        wr_beat   <= 1'b0;
+      end else if (w_read) begin
+        wr_beat <= 1'b1;
+        if (wr_beat) wr_active <= 1'b0;
+      end
+
+      if (fwd_start) begin
+        fwd_active <= 1'b1;
+        fwd_idx    <= source_idx;
+        fwd_id     <= rq_id;
+        fwd_beat   <= 1'b0;
+      end else if (fwd_read) begin
+        fwd_beat <= 1'b1;
+        if (fwd_beat) fwd_active <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tp_wb_alloc_t3) wb_line[mm_wb_free_idx] <= tp_wb_line_t3;
+  end
+
+  // entry state
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid       <= {ENTRIES{1'b0}};
+      wb_array       <= {ENTRIES{1'b0}};
+      wb_wait        <= {ENTRIES{1'b0}};
+      wb_released    <= {ENTRIES{1'b0}};
+      wb_array_beat0 <= {ENTRIES{1'b0}};
+      wb_array_beat1 <= {ENTRIES{1'b0}};
+      wb_snoop_beat0 <= {ENTRIES{1'b0}};
+      wb_snoop_beat1 <= {ENTRIES{1'b0}};
+      wb_issued      <= {ENTRIES{1'b0}};
+      wb_done        <= {ENTRIES{1'b0}};
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        wb_after[k] <= {ENTRIES{1'b0}};
+      end
+    end else begin
+      wb_valid <= wb_valid & ~free;
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        wb_after[k] <= wb_after[k] & ~free;
+      end
+
+      if (tp_wb_alloc_t3) begin
+        wb_valid[mm_wb_free_idx]       <= 1'b1;
+        wb_array[mm_wb_free_idx]       <= tp_wb_array_t3;
+        wb_wait[mm_wb_free_idx]        <= tp_wb_wait_t3;
+        wb_released[mm_wb_free_idx]    <= 1'b0;
+        wb_array_beat0[mm_wb_free_idx] <= 1'b0;
+        wb_array_beat1[mm_wb_free_idx] <= 1'b0;
+        wb_snoop_beat0[mm_wb_free_idx] <= 1'b0;
+        wb_snoop_beat1[mm_wb_free_idx] <= 1'b0;
+        wb_issued[mm_wb_free_idx]      <= 1'b0;
+        wb_done[mm_wb_free_idx]        <= 1'b0;
+        wb_after[mm_wb_free_idx]       <= alloc_match & ~free;
+      end
+
+      if (ms_wb_release_valid) wb_released[ms_wb_release_idx] <= 1'b1;
+
+      if (dt_wb_valid) begin
+        if (dt_wb_beat) wb_array_beat1[dt_wb_idx] <= 1'b1;
+        else wb_array_beat0[dt_wb_idx] <= 1'b1;
+      end
+
+      if (sn_wb_valid) begin
+        if (sn_wb_beat) wb_snoop_beat1[sn_wb_idx] <= 1'b1;
+        else wb_snoop_beat0[sn_wb_idx] <= 1'b1;
+      end
+
+      if (wr_start) wb_issued[write_grant_idx] <= 1'b1;
+      if (b_take) wb_done[b_idx] <= 1'b1;
+    end
+  end
+
+endmodule
