@@ -166,16 +166,22 @@ Grant and snoop order
 ~~~~~~~~~~~~~~~~~~~~~
 
 A snoop must never reach a core ahead of a grant that the bank issued to that
-core earlier. ``yl2_snoop`` counts, per destination, the grants issued (at T4
-and by miss entries) and the grants that have left the bank (last beat on the
-grant-with-data lane, or the beat on the grant-without-data lane). A snoop
-records the issue count of each target when it is created and is sent only
-when the departure count of every target has reached it. Both response lanes
-have the same latency to the cport. The cport records the line of every grant
-of S or E when it enters the per-bank grant buffer, keeps it until the
-acknowledgement, and holds a snoop to a recorded line at the head of that
-bank's snoop buffer until then. The acknowledge window holds eight lines per
-core, and a grant is not delivered to the core while the window is full.
+core earlier. Grants can leave a bank out of issue order (a data read waits
+for its sub-bank while a later dataless grant goes at once), so ``yl2_snoop``
+counts, per core, the grants issued (at T4 and by miss entries) and not yet
+departed (last beat on the grant-with-data lane, or the beat on the
+grant-without-data lane). A snoop is sent only when none of its targets has a
+grant of the bank in flight. While it waits, ``sn_block_src`` stops T0 from
+choosing requests and evictions of those targets, so the wait ends once the
+grants already issued have left. Both response lanes
+have the same latency to the cport. The cport holds a snoop at the head of its bank's snoop buffer while its line
+matches a grant of S or E still waiting in the same bank's grant buffers, or
+an entry of the acknowledge window. The window has one entry per grant of S or
+E delivered to the core and not yet acknowledged, so one line can occupy two
+entries (a core may evict and request a line again before it acknowledges the
+first grant), and an acknowledgement removes one entry of its line. The window
+holds eight entries per core, and no grant of S or E is delivered to the core
+while it is full.
 
 Bank pipeline
 -------------
@@ -304,6 +310,25 @@ on it.
 Retirement bound: once the memory has returned the last beat of a fill, an
 entry retires within 24 cycles plus the time that its destination holds the
 grant credits.
+
+Memory port
+-----------
+
+``yl2_mem`` drives the bank's AXI4 master. Reads carry the miss entry index as
+their ID, so at most 32 are outstanding, and R beats are always accepted. A
+beat is poisoned when its response is SLVERR or DECERR or ``ruser`` is set.
+The writeback buffer has 16 entries, each holding one victim line and its AXI
+write ID (the entry index). An entry is reserved at T3 and receives the array
+copy of the line from ``yl2_data`` and, for an L1-held victim, the copy from
+the back-invalidation, which replaces the array copy whichever arrives first.
+The write is issued when the entry holds its data and, for an entry that
+waits for a release, after ``ms_wb_release_valid``. An entry that receives no
+data is freed at its release without a write. An entry is freed when its B
+response arrives, and a B error is reported on ``mm_err_*``.
+
+A read of a line held in the buffer is served from the youngest entry of that
+line whose B has not returned, once that entry's data is complete, and never
+goes to memory. A second write of a line waits for the B of the first.
 
 Unit signals inside a bank
 --------------------------
@@ -521,6 +546,11 @@ Tagpipe and mshr
      - tp to sn
      - 1, 4
      - a grant (either lane) was issued at T4
+   * - ``sn_block_src``
+     - sn to tp
+     - 8
+     - a snoop to these cores waits for their grants in flight, so T0 must
+       not choose their requests or evictions
 
 Tagpipe, data and mem
 ~~~~~~~~~~~~~~~~~~~~~
