@@ -226,8 +226,9 @@ module yl2_mem (
   assign free = drop | free_on_b;
 
   // lowest free entry
-  integer i;
-  always @(*) begin
+  always @(*) begin : lowest_free
+    integer i;
+
     mm_wb_free_idx = {YL2_WB_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (!wb_valid[i]) mm_wb_free_idx = i[YL2_WB_W-1:0];
@@ -260,7 +261,9 @@ module yl2_mem (
   wire forward = |source;
   wire source_complete = |(source & data_complete);
   reg [YL2_WB_W-1:0] source_idx;
-  always @(*) begin
+  always @(*) begin : source_select
+    integer i;
+
     source_idx = {YL2_WB_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (source[i]) source_idx = source_idx | i[YL2_WB_W-1:0];

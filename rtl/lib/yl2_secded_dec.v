@@ -11,7 +11,7 @@ module yl2_secded_dec #(
 );
 
   // must match the function in yl2_secded_enc
-  function [CHECK_W*DATA_W-1:0] parity_columns;
+  function automatic [CHECK_W*DATA_W-1:0] parity_columns;
     input integer data_w;
     integer weight;
     integer value;

@@ -11,7 +11,7 @@ module yl2_secded_enc #(
   // vectors. The all-ones vector is never a column, so a stored word with its
   // check field inverted (poison) cannot be mistaken for a single flip. The
   // same function is in yl2_secded_dec and the two must stay identical.
-  function [CHECK_W*DATA_W-1:0] parity_columns;
+  function automatic [CHECK_W*DATA_W-1:0] parity_columns;
     input integer data_w;
     integer weight;
     integer value;
@@ -36,7 +36,7 @@ module yl2_secded_enc #(
     end
   endfunction
 
-  function integer column_supply;
+  function automatic integer column_supply;
     input integer check_w;
     integer value;
     integer row;
