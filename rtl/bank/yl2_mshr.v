@@ -231,7 +231,7 @@ module yl2_mshr #(
 
   output [YL2_MSHR_W-1:0] bk_mshr_busy;
 
-  function [YL2_CORES-1:0] core_bit;
+  function automatic [YL2_CORES-1:0] core_bit;
     input [YL2_SRC_W-1:0] src;
     begin
       core_bit = {YL2_CORES{1'b0}};
@@ -240,7 +240,7 @@ module yl2_mshr #(
   endfunction
 
   // directory word of a filled line
-  function [YL2_DIR_W-1:0] fill_dir;
+  function automatic [YL2_DIR_W-1:0] fill_dir;
     input [YL2_SRC_W-1:0] src;
     input grant;
     input [YL2_STATE_W-1:0] state;
@@ -256,7 +256,7 @@ module yl2_mshr #(
   endfunction
 
   // directory word after a snoop transaction
-  function [YL2_DIR_W-1:0] trans_dir;
+  function automatic [YL2_DIR_W-1:0] trans_dir;
     input [YL2_DIR_W-1:0] old_dir;
     input [YL2_CORES-1:0] targets;
     input [YL2_CORES-1:0] kept;
@@ -282,7 +282,7 @@ module yl2_mshr #(
     end
   endfunction
 
-  function [YL2_GNT_HDR_W-1:0] gnt_hdr;
+  function automatic [YL2_GNT_HDR_W-1:0] gnt_hdr;
     input [YL2_LINE_W-1:0] line;
     input [YL2_OPC_W-1:0] opcode;
     input [YL2_STATE_W-1:0] state;

@@ -21,20 +21,20 @@ module yl2_repl #(
 
   localparam WAYS = YL2_WAYS;
 
-  function [WAYS-1:0] first_way;
+  function automatic [WAYS-1:0] first_way;
     input [WAYS-1:0] vector;
     begin
       first_way = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
     end
   endfunction
 
-  function [3:0] way_of;
+  function automatic [3:0] way_of;
     input [WAYS-1:0] onehot;
-    integer way;
+    integer bit_index;
     begin
       way_of = 4'd0;
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (onehot[way]) way_of = way_of | way[3:0];
+      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) way_of = way_of | bit_index[3:0];
       end
     end
   endfunction

@@ -152,7 +152,7 @@ module yl2_snoop #(
   /* verilator lint_on UNUSEDSIGNAL */
   output [YL2_CORES-1:0] sn_block_src;
 
-  function [YL2_CORES-1:0] dest_bit;
+  function automatic [YL2_CORES-1:0] dest_bit;
     input valid;
     input [YL2_SRC_W-1:0] dest;
     begin

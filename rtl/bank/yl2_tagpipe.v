@@ -162,14 +162,14 @@ module yl2_tagpipe #(
   localparam [1:0] DREQ_GRANT = 2'd0;
   localparam [1:0] DREQ_ATOMIC = 2'd3;
 
-  function [WAYS-1:0] lowest_way;
+  function automatic [WAYS-1:0] lowest_way;
     input [WAYS-1:0] vector;
     begin
       lowest_way = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
     end
   endfunction
 
-  function [3:0] way_number;
+  function automatic [3:0] way_number;
     input [WAYS-1:0] onehot;
     integer way;
     begin
@@ -483,8 +483,9 @@ module yl2_tagpipe #(
 
   reg [TAG_ROW_W-1:0] tag_merged_t2;
   reg [STATE_ROW_W-1:0] state_merged_t2;
-  integer index;
-  always @(*) begin
+  always @(*) begin : merge_t2
+    integer index;
+
     for (index = 0; index < WAYS; index = index + 1) begin
       tag_merged_t2[index*TAG_DATA_W+:TAG_DATA_W] = w_tag_t2[index] ?
           w_tag_data[index*TAG_DATA_W+:TAG_DATA_W] : tag_fixed_t2[index*TAG_DATA_W+:TAG_DATA_W];
@@ -603,7 +604,9 @@ module yl2_tagpipe #(
 
   reg [TAG_ROW_W-1:0] row_tag_t3;
   reg [STATE_ROW_W-1:0] row_state_t3;
-  always @(*) begin
+  always @(*) begin : merge_t3
+    integer index;
+
     for (index = 0; index < WAYS; index = index + 1) begin
       row_tag_t3[index*TAG_DATA_W+:TAG_DATA_W] = w_tag_t3[index] ?
           w_tag_data[index*TAG_DATA_W+:TAG_DATA_W] : t3_tag[index*TAG_DATA_W+:TAG_DATA_W];

@@ -161,20 +161,20 @@ module yl2_tagpipe_dec #(
   localparam [3:0] ERR_TAG_CORRECTED = 4'd2;
   localparam [3:0] ERR_TAG_FATAL = 4'd3;
 
-  function [WAYS-1:0] lowest_set;
+  function automatic [WAYS-1:0] lowest_set;
     input [WAYS-1:0] vector;
     begin
       lowest_set = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
     end
   endfunction
 
-  function [3:0] onehot_way;
+  function automatic [3:0] onehot_way;
     input [WAYS-1:0] onehot;
-    integer way;
+    integer bit_index;
     begin
       onehot_way = 4'd0;
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (onehot[way]) onehot_way = onehot_way | way[3:0];
+      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) onehot_way = onehot_way | bit_index[3:0];
       end
     end
   endfunction

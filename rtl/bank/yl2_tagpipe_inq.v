@@ -82,7 +82,7 @@ module yl2_tagpipe_inq #(
   localparam [SLOT_W-1:0] SLOTS_PER_SOURCE = YL2_REQ_SLOTS;
   localparam [SLOTS-1:0] EVICT_SLOT_MASK = {{EVICT_SLOTS{1'b1}}, {REQ_SLOTS{1'b0}}};
 
-  function [SLOT_W-1:0] slot_index;
+  function automatic [SLOT_W-1:0] slot_index;
     input [SLOTS-1:0] onehot;
     integer slot;
     begin
@@ -93,7 +93,7 @@ module yl2_tagpipe_inq #(
     end
   endfunction
 
-  function [3:0] source_of;
+  function automatic [3:0] source_of;
     input integer slot;
     integer group;
     begin
@@ -159,7 +159,7 @@ module yl2_tagpipe_inq #(
   wire              evict_beat = evict_open;
 
   // credits needed by an opcode
-  function need_data_credit;
+  function automatic need_data_credit;
     input [3:0] opcode;
     begin
       case (opcode)
@@ -171,7 +171,7 @@ module yl2_tagpipe_inq #(
     end
   endfunction
 
-  function need_dataless_credit;
+  function automatic need_dataless_credit;
     input [3:0] opcode;
     begin
       case (opcode)
