@@ -1,0 +1,142 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/run.sh [-j jobs] [-u "units"] [-t seconds] [-r revision] [id ...]
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+table=dv/mutants/table.tsv
+waivers=dv/mutants/waivers.txt
+out=$root/build/mutants
+jobs=2
+units=""
+limit=2400
+revision=HEAD
+while getopts "j:u:t:r:" option; do
+  case $option in
+    j) jobs=$OPTARG ;;
+    u) units=$OPTARG ;;
+    t) limit=$OPTARG ;;
+    r) revision=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+mkdir -p "$out"
+
+# every copy comes from one commit, even if a commit lands during the run
+revision=$(git rev-parse --verify "$revision^{commit}") || exit 2
+echo "revision $revision"
+
+# rows to run
+selected=()
+while IFS=$'\t' read -r id unit _; do
+  [[ $id == id || $id == \#* ]] && continue
+  if [ $# -gt 0 ]; then
+    [[ " $* " == *" $id "* ]] && selected+=("$id")
+  elif [ -z "$units" ] || [[ " $units " == *" $unit "* ]]; then
+    selected+=("$id")
+  fi
+done <"$table"
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1/tree"
+  git archive "$revision" | tar -x -C "$1/tree"
+}
+
+# Runs a test in a copy and sorts the outcome. A failure counts as a kill only
+# when the log shows no build or lint failure, because those are not kills.
+run_test() {
+  local dir=$1 test=$2
+  (cd "$dir/tree" && timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ]; then
+    echo passed
+  elif [ $rc -eq 124 ]; then
+    echo timeout
+  elif grep -qE '^FAIL.*(build\.log|[ /]build$)|^FAIL:? lint' "$dir/test.log" &&
+    ! grep -vE '^FAIL.*(build\.log|[ /]build$)|^FAIL:? lint' "$dir/test.log" | grep -qE '^FAIL|Assertion failed'; then
+    echo build-error
+  else
+    echo failed
+  fi
+}
+
+run_mutant() {
+  local id=$1 unit file line class operator old new test status
+  IFS=$'\t' read -r id unit file line class operator old new test status < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local dir=$out/$id
+  copy_tree "$dir"
+
+  # apply on the drawn line, or on the nearest line that still holds the old text
+  if ! OLD=$old NEW=$new awk -v target="$line" '
+    { text[NR] = $0 }
+    END {
+      for (i = 1; i <= NR; i++) {
+        distance = i > target ? i - target : target - i
+        if (index(text[i], ENVIRON["OLD"]) && (!found || distance < best)) { found = i; best = distance }
+      }
+      if (!found) exit 1
+      at = index(text[found], ENVIRON["OLD"])
+      text[found] = substr(text[found], 1, at - 1) ENVIRON["NEW"] substr(text[found], at + length(ENVIRON["OLD"]))
+      for (i = 1; i <= NR; i++) print text[i] > FILENAME ".mutant"
+      print found > FILENAME ".line"
+    }' "$dir/tree/$file" || cmp -s "$dir/tree/$file" "$dir/tree/$file.mutant"; then
+    status=line-gone
+  else
+    mv "$dir/tree/$file.mutant" "$dir/tree/$file"
+    mv "$dir/tree/$file.line" "$dir/line"
+    if ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include \
+      --top-module "$(basename "$file" .v)" $(find rtl -name '*.v')) >"$dir/lint.log" 2>&1; then
+      status=build-error
+    elif [ "$(cat "$out/base/$(basename "$(dirname "$test")").result" 2>/dev/null)" != passed ]; then
+      status=no-baseline
+    else
+      status=$(run_test "$dir" "$test")
+      status=${status/passed/survived}
+      status=${status/failed/killed}
+    fi
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$unit" "$status" | tee "$dir/result"
+}
+
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+}
+
+# unmutated copies first, one per test
+tests=$(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
+for test in $tests; do
+  throttle
+  (
+    name=$(basename "$(dirname "$test")")
+    copy_tree "$out/base/$name"
+    run_test "$out/base/$name" "$test" >"$out/base/$name.result"
+    echo "baseline $test: $(cat "$out/base/$name.result")"
+  ) &
+done
+wait
+
+for id in "${selected[@]}"; do
+  throttle
+  run_mutant "$id" &
+done
+wait
+
+# survivors and time-outs fail unless waived, at most two waivers
+waived=$(grep -v '^#' "$waivers" 2>/dev/null | awk 'NF > 1 { print $1 }')
+if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
+  echo "more than two waivers in $waivers"
+  exit 1
+fi
+failed=0
+: >"$out/results.tsv"
+for id in "${selected[@]}"; do
+  cat "$out/$id/result" >>"$out/results.tsv"
+  result=$(cut -f3 "$out/$id/result")
+  case $result in
+    killed | build-error | line-gone) ;;
+    *) if ! echo "$waived" | grep -qx "$id"; then failed=1; fi ;;
+  esac
+done
+exit $failed
