@@ -1,0 +1,126 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work for faults that can be
+shown with a concrete case: operations that meet on one line or resource, full
+queues, errors, resets and the budgets. A second review covered the fixes. The
+table lists every failing case, its severity, what was changed and what covers
+it. A test marked planned is not yet written or not yet passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - case
+     - severity
+     - fix, or reason for none
+     - covering test or run
+   * - Two lookups of one line one to three cycles apart act on the old row:
+       both miss and allocate two entries, or the younger one writes back a
+       row without the older one's new sharer.
+     - high
+     - Allocations in T3 and T4 and every row write not yet readable (T4 and
+       the completion write queue) are bypassed into younger lookups. A younger
+       lookup of a line that an older one is acting on merges or parks.
+     - ``yl2_pipe`` model run, ``back_to_back``, planned: formal proof that no
+       two entries hold one line
+   * - A T4 write and a completion write need the single state write port in
+       the same cycle. Either a sharer bit is lost or the completion starves,
+       and completions taking lookup slots would need 1.275 lookups per cycle.
+     - high
+     - Completions go through a bypassed write queue of four entries that
+       drains in cycles without a T4 write. T0 holds lookups while it is full,
+       an entry stays in the CAM until its write is in the array, and writes
+       that change nothing are dropped.
+     - ``yl2_pipe`` model run, planned: ``perf_stream``, planned: formal
+       retirement bound
+   * - A snoop overtakes the grant it must follow through the shared crossbar
+       output, so two cores can write one line. The shared output also caps the
+       hit lane near 0.85 of a beat per cycle.
+     - high
+     - Each bank has its own path into its own buffers at every destination,
+       which merges them afterwards. A snoop leaves the bank only after the
+       grants issued earlier to its targets, and the cport holds a snoop to a
+       line with a grant of S or E that is not yet acknowledged.
+     - ``yl2_msg`` model run, ``grant_snoop``, planned:
+       ``perf_hit_bandwidth``
+   * - A fill overwrites its victim before the victim is out, when every
+       writeback entry waits for B or when an L1 answers the back-invalidation
+       late with dirty data.
+     - high
+     - A dirty victim reserves a writeback entry at T3 or the request parks.
+       The victim read is ordered ahead of the fill by location in
+       ``yl2_data``. L1 copies are back-invalidated before the memory read, and
+       their data goes to the writeback entry. A non-allocating read takes its
+       grant credit before the memory read.
+     - ``yl2_msg`` model run, ``writeback_full``, ``victim_upgrade``,
+       ``grant_backpressure``
+   * - A request parked for a missing grant credit on a bank that only serves
+       hits is never replayed.
+     - high
+     - Grant credits are taken at T0, so a request without one is not looked
+       up. Every parked request records its wake event (one entry, any entry,
+       an entry of its set, a writeback entry).
+     - ``yl2_pipe`` model run, ``grant_backpressure``
+   * - An uncorrectable or stuck tag or state error replays a request forever,
+       and a flush or scrub started right after reset reads rows the
+       initialization walk has not written.
+     - high
+     - An ECC error replays a request once. An uncorrectable error is logged
+       as fatal and takes the way out of use, and a line whose state alone is
+       lost is invalidated in every L1 and written back poisoned. Maintenance,
+       flush and scrub wait for the end of the walk.
+     - planned: ``ecc_tag_state``, planned: ``reset_first_access``
+   * - Poison is lost when poisoned fill data is stored into and evicted from
+       an L1, and an Atomic on a poisoned word writes good check bits over bad
+       data.
+     - high
+     - Every data beat on every channel carries a poison bit, and an L1 keeps
+       a beat poisoned until all of it is written. An Atomic on a poisoned beat
+       writes nothing and returns the beat poisoned.
+     - ``atomics``, planned: ``poison_round_trip``
+   * - At 128 sets the tag is 33 bits, so a fixed (39,32) tag code drops tag
+       bits and aliases lines.
+     - medium
+     - The tag is 40 - log2(SETS) bits, and the check width and tile count
+       follow from it ((41,34) and 11 tiles at 128 sets).
+     - ``random_small`` (SETS=32), planned: lint and ``make pnr`` at 128 sets
+   * - With one of 32 entries kept for maintenance and about 7 cycles of bank
+       overhead on a 60-cycle memory, a bank sustains 0.46 lines per cycle,
+       short of one line every two cycles.
+     - low
+     - Maintenance has its own 33rd entry, the bank overhead budget is 13
+       cycles, and the specification states the sustained rate.
+     - planned: ``perf_stream`` with entry occupancy reported
+   * - A victim array read that arrives after the L1's snoop data overwrites
+       the newer data in the writeback entry.
+     - high
+     - Snoop data takes precedence in the writeback entry whichever arrives
+       first, and the entry is written only after the back-invalidation is
+       complete.
+     - ``yl2_msg`` model run (both arrival orders), ``writeback_full``
+   * - RRPV aging by the T4 of a miss writes every way of the set and puts
+       back the old directory word of a way whose completion was written after
+       the lookup read the row.
+     - high
+     - A completion write is bypassed into every lookup in T1 to T4 of its
+       set, so a T4 row write never restores an old state.
+     - ``yl2_pipe`` model run (every T4 write of a way is checked against the
+       array), ``back_to_back`` (SETS=32)
+   * - A snoop overtakes a grant that a miss entry issued, because only T4
+       grants were counted.
+     - high
+     - ``yl2_snoop`` counts grants issued at T4 and by miss entries.
+     - ``yl2_msg`` model run, ``grant_snoop``
+   * - A stuck correctable tag bit is seen again on the replay, treated as
+       uncorrectable, and a live line held by L1s is discarded.
+     - high
+     - A second correctable error in the same place is corrected again and
+       the line is kept.
+     - planned: ``ecc_tag_state``
+   * - A way taken out of use leaves a requester class whose mask has no way
+       in service, so its misses park forever.
+     - medium
+     - When no way of the class mask is in service, every in-service way is
+       allowed, and the last in-service way of a set is never taken out of use.
+     - planned: ``ecc_way_retire``

@@ -1,0 +1,373 @@
+Protocol models
+===============
+
+The core protocol and the bank pipeline are written as two Murphi models under
+``model/`` and checked with rumur by ``make model``. The message model
+(``yl2_msg.m``) covers the five channels between the L1s and one bank. The
+pipeline model (``yl2_pipe.m``) follows one bank cycle by cycle from T0 to T4
+with its miss entries, completion write queue and parking. Each model was
+written from the Yatton-L2 interface specification and the Yatton-L2
+microarchitecture, and every counterexample it found is listed below as a
+message sequence for a directed test.
+
+Message model
+-------------
+
+The home is one bank with one way for two lines, so that either line can be
+chosen as the victim of a miss to the other. The agents are L1 cores with MESI
+state and an eviction buffer, and an uncached agent without an L1 that sends
+ReadUncached, partial WriteUncached and Atomic. The uncached agent stands for
+the I/O port and for a core sending those requests to a line it does not
+hold, which the home cannot tell apart. Data is a counter per line (two
+values), incremented by every store, partial write and Atomic. A ghost copy of
+the latest value is kept per line.
+
+.. list-table:: Channels in the message model
+   :header-rows: 1
+
+   * - channel
+     - model
+   * - request, eviction
+     - one slot per agent and line, taken by the home in any order. A request
+       that the home cannot act on yet (line held by an entry, or the way
+       reserved) waits in its slot, which stands for parking and replay.
+   * - snoop response
+     - one slot per core and line, always taken.
+   * - grant
+     - one per agent and line in the cport grant buffer, delivered in any
+       order across lines. Delivery stops while the acknowledge window is
+       full.
+   * - snoop
+     - a two-place queue per core in issue order. The head is held while a
+       grant of S or E to its line is in the grant buffer or delivered and not
+       yet acknowledged.
+   * - grant acknowledge
+     - a count per core and line of delivered grants of S or E, decremented by
+       each acknowledgement at the cport.
+
+Grants and snoops are placed in the cport buffers when the home issues them.
+This folds the bank lanes and the crossbar stage into the issue step, which
+is exact because ``yl2_snoop`` releases a snoop only after the grants issued
+earlier to its targets have left the bank, and both lanes have the same
+latency.
+
+The home follows the grant table. It keeps one entry per line (hit
+transaction, allocating miss or non-allocating miss), and an allocating miss
+also holds its victim line. A miss whose victim is held by L1s
+back-invalidates them, collects their dirty data in the writeback entry (which
+wins over the array copy in either order of arrival), writes the victim to
+memory and then fills. A WriteUncached or Atomic that needs snoops or a fill
+stays in its slot and is looked up again when the entry retires. Every
+``switch`` has an error default, so a message that a state does not expect
+stops the run.
+
+The checked properties are:
+
+* single writer or only readers, counting installed copies and grants of S or
+  E in the grant buffers, in every state;
+* every grant with data, every installed copy and every read-modify-write
+  (partial write, Atomic, store) sees the latest value of its line;
+* every copy in an L1 or in a grant buffer is present in the home with its
+  sharer bit set, and every E or M copy is the recorded owner;
+* memory holds the latest value of every line that is not present;
+* no state without an enabled rule (rumur deadlock check, mode ``stuck``), and
+  from every state a state with no request outstanding can be reached (rumur
+  ``liveness``).
+
+Pipeline model
+--------------
+
+The pipeline model has one bank with one set of two ways and three lines, two
+miss entries, one writeback entry, a completion write queue of one place and
+two requesters. A lookup moves
+through T1 to T4, one stage per cycle, in a single clock rule. Memory
+responses, snoop completions, writeback drains and new requests are separate
+rules that can fire between any two cycles. Requests are ReadShared (a hit
+writes the way's directory word), ReadUnique (a hit opens a hit transaction)
+and ReadUncached (a miss takes a non-allocating entry). The directory word is
+abstracted to a version counter, a dirty bit and the RRPV.
+
+Only the stalls and bypasses of the microarchitecture are modelled:
+
+* the array row is read at T1, and every row write is bypassed into the
+  lookups that read the row before it (T4 writes into T1 to T3, completion
+  writes into T1 to T4), in the cycle of the write and ahead of that cycle's
+  T3 decision;
+* the CAM at T2 shows the entries registered at the start of the cycle, the
+  lookup in T3 is compared inside the tagpipe, and a retired entry leaves the
+  CAM in the next cycle;
+* ``ms_free_count`` is registered from the registered entries, and T3
+  subtracts the allocation of the lookup in T4;
+* the completion write queue drains in cycles without a T4 write, and T0 takes
+  no lookup while it is full;
+* T4 of an allocating miss ages every valid way of the set, a hit promotes its
+  way to 0, and a completion inserts;
+* replays go ahead of new requests.
+
+The checked properties are:
+
+* no two entries hold one line, counting victim lines, and no two entries
+  reserve one way;
+* every T4 write of a way is based on the array's current contents, a
+  completion finds its victim (or an invalid way) still in place, and a hit
+  transaction's completion finds the directory version it started from;
+* a parked request always waits for an event that can still happen (its entry,
+  some entry, an entry of its set, or the writeback entry is busy);
+* no state without an enabled rule.
+
+Size and what is left out
+-------------------------
+
+Both models are smaller than the block and smaller than first planned,
+because a run must end within five minutes. The constants at the top of each
+model set the size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size in the run
+     - left out
+   * - ``yl2_msg``
+     - two cores, one uncached agent, two lines in one way, two data values,
+       one request or eviction in flight per agent, acknowledge window of one
+       grant per core, snoop queue of two per core
+     - A third core, so no transaction has two other sharers to snoop. A
+       second request of one agent while its first is in flight (requests of
+       one source to different lines are order free, so their races are those
+       of two agents). A second unacknowledged grant to one core, which the
+       run with a window of two covers (see the results). Credits of every lane, the input slots and the snoop
+       data buffers, which never bind at this size. Poison, ECC, maintenance,
+       prefetch and class masks. Victim writes to memory are done at the
+       completion, so the forwarding from the writeback buffer is not checked.
+   * - ``yl2_pipe``
+     - one set of two ways, three lines, two entries, one writeback entry,
+       completion queue of one place, one merge per entry, two requesters,
+       one-bit RRPV, explored to a depth of 30 steps
+     - The second set (set matching of bypasses and wake events is by
+       construction). Evictions, prefetch and maintenance as lookup sources,
+       grant credits and ``dt_hold``. ECC replay. Replay order, which is left
+       free among woken requests and so covers arrival order. Exhaustive
+       exploration and the liveness check: at a depth of 30 the run covers
+       every counterexample listed below, which are at most 20 steps long.
+
+A queue of one place and one merge per entry are used so that the full queue
+stall and the merge limit are reached with two entries.
+
+Results
+-------
+
+Runs were made on an eight-core machine shared with other jobs, with rumur
+2025.02.02 and ``cc -O2 -mcx16``. Times are wall-clock and vary with the load.
+The run size is what ``make model`` checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model and size
+     - states
+     - time
+     - result
+   * - ``yl2_msg``, run size
+     - 1,110,695
+     - 65 s
+     - no error
+   * - ``yl2_msg``, two cores, window of two
+     - 6,433,087
+     - 492 s
+     - no error
+   * - ``yl2_msg``, three cores, window of two
+     - more than 16,050,000
+     - stopped after 1,236 s
+     - no error up to the stop (out of memory on the shared machine)
+   * - ``yl2_pipe``, run size
+     - 27,204,421
+     - 225 s
+     - no error to a depth of 30
+   * - ``yl2_pipe``, exhaustive, one set of three lines
+     - more than 70,000,000
+     - stopped after 1,190 s
+     - no error up to the stop
+
+The checks were shown to fail on purpose. With the snoop hold at the cport
+removed, ``yl2_msg`` fails the inclusion invariant within 176 states. With the
+row-write bypasses removed, or only the completion-write bypass, ``yl2_pipe``
+fails the completion check within 45,000 states. Every counterexample below
+was found by these models before the fix that follows it was put in. With
+each of the three pipeline fixes taken out again, the run size finds the
+counterexample (way reservation in 1,338 states, victim line in 248,403,
+wake events in 54,315).
+
+Decisions
+---------
+
+The specification was silent on the points below, and the models decide them
+as follows.
+
+Message model:
+
+* The acknowledge window records one entry per grant of S or E, and an
+  acknowledgement removes one entry of its line (see the first
+  counterexample).
+* A snoop is held while a grant of S or E to its line is in the grant buffer
+  or delivered and not acknowledged, and grant delivery stops while the window
+  is full (see the second counterexample).
+* The eviction buffer answers every snoop by the snoop response table until
+  the eviction is granted, dirty data included.
+* A WriteUncached or Atomic on a line with sharers opens a hit transaction
+  that invalidates them and leaves the line with no sharers and no owner. The
+  request is then looked up again and performed as a hit. On a miss the fill
+  installs the line clean with no sharers before the request is performed.
+* A ReadShared whose owner answers I from its eviction buffer is granted S,
+  as the grant table says, although no other copy is left.
+* An Upgrade granted with data to a core that still holds S, and one granted
+  without data to a core that lost its copy, are errors. Neither was reached.
+* Dirty data of a back-invalidation wins over the array copy in the writeback
+  entry in either order, and the fill of the new line waits for the array read
+  of a dirty victim (location order in ``yl2_data``).
+
+Pipeline model:
+
+* A row write is bypassed into the T3 decision of the same cycle, not only
+  into the registered copy. A hit written at T4 can otherwise be missing from
+  the victim directory word that T3 sends to the mshr in that cycle.
+* ``ms_free_count`` lags the entries by one cycle, and T3 subtracts the
+  allocation of the lookup in T4.
+* An entry retires in the cycle its completion write reaches the array, and
+  leaves the CAM in the next cycle.
+* A non-allocating entry retires at its fill without a completion write.
+* The way of the lookup in T3 is reserved, and its victim line matched, for
+  the lookup in T2 (see the third and fifth counterexamples).
+* A request that parks on any wake event is replayed at once if that event
+  happened while it was in T2 or T3 (see the fourth counterexample).
+
+Open points
+-----------
+
+* The completion write queue drains only in cycles without a T4 write, and T0
+  stops only when the queue is full. Under a stream of hits that write at T4
+  every cycle, one completion can wait without bound while the queue is not
+  full, so its entry does not retire and the retirement bound of 24 cycles
+  does not hold. The models do not show this, because they check that every
+  request can complete, not that it must. Holding T0 for one cycle when the
+  queue head has waited a fixed number of cycles would bound it.
+* The snoop buffer at the cport is in order, so a snoop held for an
+  acknowledgement also holds the snoops behind it to other lines. This cannot
+  deadlock, because grants and acknowledgements never wait for snoops (rule
+  3), and the message model found no deadlock with two snoops queued per core.
+
+Counterexamples
+---------------
+
+Acknowledge window with two grants of one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core may delay its grant acknowledgement for as long as it likes, and it may
+evict and request the line again before the acknowledgement is sent. The
+acknowledge window then holds the same line twice. If the window keeps one
+flag per line, the first acknowledgement clears it while the second grant is
+still in the grant buffer, and a snoop can reach the core ahead of that grant.
+
+Directed test (one bank, line X, cores 0 and 1):
+
+#. Core 1 sends ReadShared X and is granted E. It installs the line and holds
+   ``core_ack_valid`` low.
+#. Core 1 sends EvictClean X and is granted I.
+#. Core 1 holds ``core_gnt_ready`` low, sends ReadShared X again and the bank
+   grants E, which waits in the per-bank grant buffer.
+#. Core 1 sends the acknowledgement of the first grant.
+#. Core 0 sends ReadUnique X. The bank sends SnoopInvalidate X to core 1.
+#. Core 1 raises ``core_gnt_ready``.
+
+The snoop must not reach core 1 before the second grant and its
+acknowledgement. Core 1 must answer the snoop from E, and core 0 is granted E
+only after that response.
+
+The model records a window entry per grant, and an acknowledgement removes one
+entry of its line. A snoop is held while any entry of its line remains.
+
+Window size against the grant buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window records a line when a grant of S or E enters a per-bank grant
+buffer, and it holds eight lines per core. Those buffers take 32 grants per
+core (four with data and four without in each of four banks), and every one of
+them can be a grant of S or E (ReadShared, ReadUnique and Upgrade) while the
+core holds ``core_gnt_ready`` low. The ninth cannot be recorded, and a snoop to
+its line is then not held. Stopping delivery while the window is full does not
+help, because the entries are made at buffer entry.
+
+The model keeps the window for grants delivered and not yet acknowledged
+(delivery stops while it is full), and holds a snoop while a grant of S or E to
+its line is still in the grant buffer. Either the cport compares the snoop line
+with the grants of S or E in the same bank's grant buffers as well as with the
+window, or the window must hold 40 lines (32 buffered grants and eight
+delivered ones).
+
+Directed test: core 0 holds ``core_gnt_ready`` low and sends ReadShared to
+nine lines that no other core holds, spread over three banks, so that nine
+grants of E wait in the buffers. Core 1 then sends
+ReadUnique to the ninth line. Core 0 raises ``core_gnt_ready``. Core 0 must
+answer the SnoopInvalidate from E, after the grant.
+
+Back-to-back misses to one set take the same way
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ms_set_ways_t2`` is built from registered entries, so it does not show the
+way that the lookup in T3 reserves in the same cycle. The T3 compare inside
+the tagpipe covers the line only. Two misses to different lines of one set in
+consecutive cycles therefore choose the same way, both entries reserve it, and
+the second fill overwrites the first line while an L1 holds it.
+
+Directed test: cores 0 and 1 send ReadShared to two absent lines A and B of one
+set of one bank in the same cycle, so that the bank looks them up in
+consecutive cycles. Both must be granted E, the back door must show A and B in
+different ways, and a later ReadUnique of A from core 2 must snoop core 0.
+
+The model adds the way of the T3 allocation to the reserved ways of the lookup
+in T2 when the sets match.
+
+Lost wake for any entry
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ms_free_count`` is registered from registered entries, so an entry that
+retires while a lookup is in T2 or T3 is not counted as free at its T3
+decision. The lookup parks to wait for any entry, but the retire pulse has
+already passed. When no other entry is active the request is never replayed.
+The rule that replays a request at once when its entry retired between T2 and
+T3 covers the one-entry event only. The same window exists for an entry of the
+set (``ms_set_ways_t2``) and for a writeback entry (``mm_wb_avail`` against
+``mm_wb_freed``).
+
+Directed test: fill every miss entry of one bank with misses to absent lines
+(memory latency held long), then send ReadShared to a further absent line so
+that its lookup reaches T3 in the cycle after the last two entries retire, with
+no other traffic. The request must be granted. In a testbench this is easiest
+by sweeping the issue cycle of the last request over a window of about eight
+cycles around the release of the memory responses.
+
+The model applies the one-entry rule to every wake event. A request that parks
+at T3 is replayed at once if an event of its kind (retirement of any entry,
+retirement of an entry of its set, a freed writeback entry) happened while it
+was in T2 or T3.
+
+Lookup of a victim line one cycle behind its miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The T3 compare matches the line of the T3 lookup but not the victim line that
+its allocation takes. A lookup of the victim line one cycle behind misses both
+the CAM (the allocation is not registered yet) and the compare, finds the line
+in its way and acts on it. A ReadUnique then opens a hit transaction on the
+victim line, so two entries hold it and both reserve its way. A ReadShared is
+granted from a line that is about to be back-invalidated without its new
+sharer.
+
+Directed test: line V is valid in the only free way of its set (the other ways
+reserved or under a class mask) and held in S by core 1. Core 0 sends
+ReadShared to an absent line A of the same set, and core 2 sends ReadUnique to
+V in the same cycle, so that the bank looks up V one cycle after A. Core 2's
+request must wait until A's entry retires, then miss and be granted E with data
+after a fill.
+
+The model treats a T3 allocation's victim line like its new line in the
+compare (no merge into it), and its way as reserved.
