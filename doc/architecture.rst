@@ -225,7 +225,10 @@ never restores a way's old state. A T4 write that changes nothing is dropped.
 A lookup sees the MSHR allocations of older lookups (the one in T3 by a line
 compare inside the tagpipe, older ones through the CAM) and every row write
 that is not yet readable from the array. A lookup to a line that an older
-lookup in T3 or T4 is acting on is treated as if that lookup's MSHR existed.
+lookup in T3 or T4 is acting on, its new line or its victim line, is treated as
+if that lookup's MSHR existed. Victim choice in T3 also excludes the way that
+the lookup in T4 reserved in the same set, because the CAM shows it only from
+the next cycle.
 
 Outcomes of T3
 ~~~~~~~~~~~~~~
@@ -269,8 +272,9 @@ Outcomes of T3
      - corrected row written at T4, request looked up again once
 
 Parked and merged requests are replayed in the order of their arrival at the
-bank. A request parked on an entry that retired while it was between T2 and
-T3 is replayed at once, so no wake event is lost.
+bank. A request whose wake event (the retirement of its entry, of any entry or of an
+entry of its set, or a freed writeback entry) happened while it was between T2
+and T3 is replayed at once, so no wake event is lost.
 
 Victims
 ~~~~~~~
