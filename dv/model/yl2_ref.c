@@ -1,0 +1,754 @@
+#include <inttypes.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#define CORES 8
+#define WORDS 8
+#define HISTORY 64
+#define CANDIDATES 16
+#define OPS 16
+#define REQUESTS 64
+#define BUCKETS 65536
+#define SEARCH_DEPTH 6
+#define GROUP 5
+#define WINDOW_SLACK 2
+#define NEVER UINT64_MAX
+#define MAX_MESSAGES 20
+
+enum {
+  OPC_READ_SHARED,
+  OPC_READ_UNIQUE,
+  OPC_UPGRADE,
+  OPC_EVICT_CLEAN,
+  OPC_EVICT_DIRTY,
+  OPC_READ_UNCACHED,
+  OPC_WRITE_UNCACHED,
+  OPC_ATOMIC
+};
+
+enum { ST_I, ST_S, ST_E, ST_M };
+enum { GNT_I, GNT_S, GNT_E };
+
+enum { AMO_SWAP, AMO_ADD, AMO_AND, AMO_OR, AMO_XOR, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU };
+
+static const char *opcode_names[] = {"ReadShared",   "ReadUnique",    "Upgrade",
+                                     "EvictClean",   "EvictDirty",    "ReadUncached",
+                                     "WriteUncached", "Atomic"};
+
+typedef struct {
+  uint64_t value;
+  int poison;
+} word_t;
+
+typedef struct {
+  word_t word;
+  uint64_t added;
+  uint64_t removed;
+} version_t;
+
+// a write performed inside the L2 (WriteUncached or Atomic), known once granted
+typedef struct {
+  int used;
+  int core;
+  int opcode;
+  uint64_t issued;
+  uint64_t data[WORDS];
+  uint8_t mask[WORDS];
+  int amo_op;
+  int amo_size;
+  int amo_word;
+  int amo_half;
+  uint64_t operand;
+  unsigned absorbed;
+  uint64_t entered;
+} op_t;
+
+// every value a word may hold now, and recent ones with their lifetimes. Writes
+// whose order against each other is still open are kept with the values before them.
+typedef struct {
+  version_t history[HISTORY];
+  int count;
+  op_t group[GROUP];
+  int group_count;
+  word_t group_base[CANDIDATES];
+  int base_count;
+} word_state_t;
+
+typedef struct line_s {
+  uint64_t line;
+  struct line_s *next;
+  word_state_t words[WORDS];
+  int l1[CORES];
+  op_t ops[OPS];
+} line_t;
+
+typedef struct {
+  int used;
+  uint64_t line;
+  uint64_t addr;
+  uint64_t issued;
+  int opcode;
+  int op;
+} request_t;
+
+static line_t *buckets[BUCKETS];
+static line_t **touched;
+static int touched_count;
+static int touched_size;
+static request_t requests[CORES][REQUESTS];
+static uint64_t now;
+static int errors;
+static int seed;
+static int amo_enabled = 1;
+
+static void fail(int core, uint64_t addr, uint64_t expected, uint64_t seen, const char *format,
+                 ...) {
+  char text[256];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  errors++;
+  if (errors <= MAX_MESSAGES)
+    printf("ERROR seed %d cycle %" PRIu64 " core %d addr %012" PRIx64 ": %s, expected %016" PRIx64
+           " seen %016" PRIx64 "\n",
+           seed, now, core, addr, text, expected, seen);
+}
+
+static uint64_t initial_word(uint64_t addr) {
+  return (0xC0DEull << 48) | (addr & 0xFFFFFFFFFFFFull);
+}
+
+static uint64_t word_addr(uint64_t line, int word) { return (line << 6) | ((uint64_t)word << 3); }
+
+static int word_equal(word_t a, word_t b) {
+  if (a.poison != b.poison) return 0;
+  return a.poison || a.value == b.value;
+}
+
+// line table
+static line_t *find_line(uint64_t line, int create) {
+  unsigned index = (unsigned)((line ^ (line >> 16) ^ (line >> 32)) & (BUCKETS - 1));
+  line_t *entry;
+  for (entry = buckets[index]; entry; entry = entry->next)
+    if (entry->line == line) return entry;
+  if (!create) return NULL;
+
+  entry = (line_t *)calloc(1, sizeof *entry);
+  entry->line = line;
+  for (int word = 0; word < WORDS; word++) {
+    version_t *version = &entry->words[word].history[0];
+    version->word.value = initial_word(word_addr(line, word));
+    version->word.poison = 0;
+    version->added = 0;
+    version->removed = NEVER;
+    entry->words[word].count = 1;
+  }
+  entry->next = buckets[index];
+  buckets[index] = entry;
+
+  if (touched_count == touched_size) {
+    touched_size = touched_size ? 2 * touched_size : 1024;
+    touched = (line_t **)realloc(touched, touched_size * sizeof *touched);
+  }
+  touched[touched_count++] = entry;
+  return entry;
+}
+
+// candidate sets
+static int current_values(const word_state_t *state, word_t *out) {
+  int count = 0;
+  for (int i = 0; i < state->count; i++)
+    if (state->history[i].removed == NEVER) out[count++] = state->history[i].word;
+  return count;
+}
+
+static int window_values(const word_state_t *state, uint64_t from, word_t *out) {
+  int count = 0;
+  for (int i = 0; i < state->count; i++) {
+    const version_t *version = &state->history[i];
+    if (version->removed == NEVER || version->removed + WINDOW_SLACK >= from)
+      out[count++] = version->word;
+  }
+  return count;
+}
+
+static void add_version(word_state_t *state, word_t word) {
+  if (state->count == HISTORY) {
+    int oldest = -1;
+    for (int i = 0; i < state->count; i++)
+      if (state->history[i].removed != NEVER &&
+          (oldest < 0 || state->history[i].removed < state->history[oldest].removed))
+        oldest = i;
+    if (oldest < 0) return;
+    state->history[oldest] = state->history[--state->count];
+  }
+  state->history[state->count].word = word;
+  state->history[state->count].added = now;
+  state->history[state->count].removed = NEVER;
+  state->count++;
+}
+
+static void set_current(word_state_t *state, const word_t *values, int count) {
+  if (count > CANDIDATES) count = CANDIDATES;
+  for (int i = 0; i < state->count; i++) {
+    version_t *version = &state->history[i];
+    int keep = 0;
+    if (version->removed != NEVER) continue;
+    for (int j = 0; j < count; j++)
+      if (word_equal(version->word, values[j])) keep = 1;
+    if (!keep) version->removed = now;
+  }
+  for (int j = 0; j < count; j++) {
+    int present = 0;
+    for (int i = 0; i < state->count; i++)
+      if (state->history[i].removed == NEVER && word_equal(state->history[i].word, values[j]))
+        present = 1;
+    if (!present) add_version(state, values[j]);
+  }
+}
+
+static void group_clear(word_state_t *state) { state->group_count = 0; }
+
+// atomic arithmetic
+static uint64_t amo_compute(int operation, int size64, uint64_t old, uint64_t operand) {
+  if (size64) {
+    int64_t a = (int64_t)old, b = (int64_t)operand;
+    switch (operation) {
+      case AMO_SWAP: return operand;
+      case AMO_ADD: return old + operand;
+      case AMO_AND: return old & operand;
+      case AMO_OR: return old | operand;
+      case AMO_XOR: return old ^ operand;
+      case AMO_MIN: return a < b ? old : operand;
+      case AMO_MAX: return a > b ? old : operand;
+      case AMO_MINU: return old < operand ? old : operand;
+      case AMO_MAXU: return old > operand ? old : operand;
+    }
+    return old;
+  }
+  uint32_t x = (uint32_t)old, y = (uint32_t)operand;
+  int32_t a = (int32_t)x, b = (int32_t)y;
+  switch (operation) {
+    case AMO_SWAP: return y;
+    case AMO_ADD: return (uint32_t)(x + y);
+    case AMO_AND: return x & y;
+    case AMO_OR: return x | y;
+    case AMO_XOR: return x ^ y;
+    case AMO_MIN: return a < b ? x : y;
+    case AMO_MAX: return a > b ? x : y;
+    case AMO_MINU: return x < y ? x : y;
+    case AMO_MAXU: return x > y ? x : y;
+  }
+  return x;
+}
+
+static int op_touches(const op_t *op, int word) {
+  if (op->opcode == OPC_WRITE_UNCACHED) return op->mask[word] != 0;
+  return op->amo_word == word;
+}
+
+static word_t op_apply(const op_t *op, int word, word_t in) {
+  word_t out = in;
+  if (op->opcode == OPC_WRITE_UNCACHED) {
+    for (int byte = 0; byte < 8; byte++)
+      if ((op->mask[word] >> byte) & 1) {
+        uint64_t lane = 0xFFull << (8 * byte);
+        out.value = (out.value & ~lane) | (op->data[word] & lane);
+      }
+    return out;
+  }
+  if (in.poison) return in;
+  if (op->amo_size) {
+    out.value = amo_compute(op->amo_op, 1, in.value, op->operand);
+  } else {
+    int shift = 32 * op->amo_half;
+    uint64_t half = (in.value >> shift) & 0xFFFFFFFFull;
+    uint64_t result = amo_compute(op->amo_op, 0, half, op->operand) & 0xFFFFFFFFull;
+    out.value = (in.value & ~(0xFFFFFFFFull << shift)) | (result << shift);
+  }
+  return out;
+}
+
+// search for an order of pending L2 writes that turns a base value into the one seen
+static int search_depth(word_t value, int word, op_t **ops, int count, unsigned used, int depth,
+                        word_t target, unsigned *found) {
+  if (depth == 0) {
+    if (word_equal(value, target)) {
+      *found = used;
+      return 1;
+    }
+    return 0;
+  }
+  for (int i = 0; i < count; i++) {
+    if ((used >> i) & 1) continue;
+    if (search_depth(op_apply(ops[i], word, value), word, ops, count, used | (1u << i), depth - 1,
+                     target, found))
+      return 1;
+  }
+  return 0;
+}
+
+static int reachable_from(const word_t *bases, int base_count, int word, op_t **ops, int count,
+                          word_t target, unsigned *found, int *base) {
+  int limit = count < SEARCH_DEPTH ? count : SEARCH_DEPTH;
+  for (int depth = 0; depth <= limit; depth++)
+    for (int b = 0; b < base_count; b++)
+      if (search_depth(bases[b], word, ops, count, 0, depth, target, found)) {
+        *base = b;
+        return 1;
+      }
+  return 0;
+}
+
+static int reachable(const word_t *bases, int base_count, int word, op_t **ops, int count,
+                     word_t target, unsigned *found) {
+  int base;
+  return reachable_from(bases, base_count, word, ops, count, target, found, &base);
+}
+
+// every order of the open writes that respects grant-before-issue
+static void group_orders(const word_state_t *state, int word, word_t value, unsigned used,
+                         word_t *out, int *out_count) {
+  int any = 0;
+  for (int i = 0; i < state->group_count; i++) {
+    int allowed = 1;
+    if ((used >> i) & 1) continue;
+    for (int j = 0; j < state->group_count; j++)
+      if (j != i && !((used >> j) & 1) && state->group[j].entered < state->group[i].issued)
+        allowed = 0;
+    if (!allowed) continue;
+    any = 1;
+    group_orders(state, word, op_apply(&state->group[i], word, value), used | (1u << i), out,
+                 out_count);
+  }
+  if (!any) {
+    for (int k = 0; k < *out_count; k++)
+      if (word_equal(out[k], value)) return;
+    if (*out_count < CANDIDATES) out[(*out_count)++] = value;
+  }
+}
+
+static int pending_ops(line_t *entry, int word, const op_t *self, op_t **out) {
+  int count = 0;
+  for (int i = 0; i < OPS; i++) {
+    op_t *op = &entry->ops[i];
+    if (!op->used || op == self || !op_touches(op, word)) continue;
+    if ((op->absorbed >> word) & 1) continue;
+    out[count++] = op;
+  }
+  return count;
+}
+
+static void words_of(const svBitVecVal *data, int poison, word_t *out) {
+  for (int word = 0; word < WORDS; word++) {
+    out[word].value = ((uint64_t)data[2 * word + 1] << 32) | data[2 * word];
+    out[word].poison = (poison >> (word / 4)) & 1;
+  }
+}
+
+static void show_word(const line_t *entry, int word) {
+  const word_state_t *state = &entry->words[word];
+  if (errors > MAX_MESSAGES) return;
+  for (int i = 0; i < state->count; i++) {
+    const version_t *version = &state->history[i];
+    if (version->removed == NEVER)
+      printf("  value %016" PRIx64 " poison %d since %" PRIu64 "\n", version->word.value,
+             version->word.poison, version->added);
+    else
+      printf("  value %016" PRIx64 " poison %d from %" PRIu64 " to %" PRIu64 "\n",
+             version->word.value, version->word.poison, version->added, version->removed);
+  }
+  for (int i = 0; i < state->group_count; i++)
+    printf("  open write %s by core %d issued %" PRIu64 " granted %" PRIu64 " data %016" PRIx64
+           " mask %02x\n",
+           opcode_names[state->group[i].opcode], state->group[i].core, state->group[i].issued,
+           state->group[i].entered, state->group[i].data[word], state->group[i].mask[word]);
+  for (int i = 0; i < state->base_count && state->group_count; i++)
+    printf("  before the open writes %016" PRIx64 "\n", state->group_base[i].value);
+}
+
+// the requester became a sharer, so the data is the latest in the line's order
+static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
+  for (int word = 0; word < WORDS; word++) {
+    word_state_t *state = &entry->words[word];
+    word_t bases[HISTORY];
+    op_t *ops[OPS];
+    unsigned found = 0;
+    int base_count = current_values(state, bases);
+    int count = pending_ops(entry, word, NULL, ops);
+
+    int base = 0;
+    if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base)) {
+      if (seen[word].poison != bases[0].poison)
+        fail(core, word_addr(entry->line, word), (uint64_t)bases[0].poison,
+             (uint64_t)seen[word].poison, "%s data poison wrong", what);
+      else
+        fail(core, word_addr(entry->line, word), bases[0].value, seen[word].value,
+             "%s data not the latest (%d candidates, %d pending writes)", what, base_count, count);
+      show_word(entry, word);
+      continue;
+    }
+    group_clear(state);
+    if (found) {
+      state->group_base[0] = bases[base];
+      state->base_count = 1;
+    }
+    for (int i = 0; i < count; i++)
+      if ((found >> i) & 1) {
+        ops[i]->absorbed |= 1u << word;
+        if (state->group_count < GROUP) {
+          state->group[state->group_count] = *ops[i];
+          state->group[state->group_count++].entered = now;
+        }
+      }
+    set_current(state, &seen[word], 1);
+  }
+}
+
+// a read that does not make the requester a sharer may see any value of its window
+static void observe_window(line_t *entry, int core, uint64_t from, const op_t *self,
+                           const word_t *seen, const char *what) {
+  for (int word = 0; word < WORDS; word++) {
+    word_state_t *state = &entry->words[word];
+    word_t bases[HISTORY];
+    op_t *ops[OPS];
+    unsigned found = 0;
+    int base_count = window_values(state, from, bases);
+    int count = pending_ops(entry, word, self, ops);
+
+    if (!reachable(bases, base_count, word, ops, count, seen[word], &found)) {
+      word_t expected[HISTORY];
+      current_values(state, expected);
+      fail(core, word_addr(entry->line, word), expected[0].value, seen[word].value,
+           "%s data outside its window%s", what,
+           seen[word].poison != expected[0].poison ? " (poison)" : "");
+    }
+  }
+}
+
+// an L2 write granted: its effect enters every word no observation has placed yet
+static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
+  op_t write = *granted;
+
+  // a granted atomic is a write of its result to its own bytes
+  if (granted->opcode == OPC_ATOMIC) {
+    int word = granted->amo_word;
+    word_t result = op_apply(granted, word, old[word]);
+    if (word_equal(result, old[word])) return;
+    write.opcode = OPC_WRITE_UNCACHED;
+    memset(write.mask, 0, sizeof write.mask);
+    write.mask[word] = granted->amo_size ? 0xFF : (uint8_t)(0x0F << (4 * granted->amo_half));
+    write.data[word] = result.value;
+  }
+
+  for (int word = 0; word < WORDS; word++) {
+    word_state_t *state = &entry->words[word];
+    word_t current[HISTORY];
+    word_t next[2 * HISTORY];
+    int count, next_count = 0;
+    int open = 0;
+
+    if (!op_touches(&write, word) || ((write.absorbed >> word) & 1)) continue;
+    count = current_values(state, current);
+
+    // a write may come before open writes that were granted after it was issued
+    for (int i = 0; i < state->group_count; i++)
+      if (state->group[i].entered > write.issued) open = 1;
+    if (!open || state->group_count == GROUP) {
+      state->group_count = 0;
+      state->base_count = count < CANDIDATES ? count : CANDIDATES;
+      for (int i = 0; i < state->base_count; i++) state->group_base[i] = current[i];
+    }
+    state->group[state->group_count] = write;
+    state->group[state->group_count++].entered = now;
+    for (int b = 0; b < state->base_count; b++)
+      group_orders(state, word, state->group_base[b], 0, next, &next_count);
+    set_current(state, next, next_count);
+  }
+}
+
+static request_t *find_request(int core, uint64_t line) {
+  for (int i = 0; i < REQUESTS; i++)
+    if (requests[core][i].used && requests[core][i].line == line) return &requests[core][i];
+  return NULL;
+}
+
+// called from the testbench, which may build this file as C++
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void yl2_ref_init(int seed_value, int amo_en) {
+  for (int i = 0; i < BUCKETS; i++) {
+    line_t *entry = buckets[i];
+    while (entry) {
+      line_t *next = entry->next;
+      free(entry);
+      entry = next;
+    }
+    buckets[i] = NULL;
+  }
+  touched_count = 0;
+  memset(requests, 0, sizeof requests);
+  errors = 0;
+  now = 0;
+  seed = seed_value;
+  amo_enabled = amo_en;
+}
+
+void yl2_ref_cycle(long long cycle) { now = (uint64_t)cycle; }
+
+int yl2_ref_errors(void) { return errors; }
+
+void yl2_ref_fail(int core, long long addr, const char *text) {
+  fail(core, (uint64_t)addr, 0, 0, "%s", text);
+}
+
+int yl2_ref_l1_state(int core, long long line) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  return entry ? entry->l1[core] : ST_I;
+}
+
+int yl2_ref_line_count(void) { return touched_count; }
+
+long long yl2_ref_line_at(int index) {
+  if (index < 0 || index >= touched_count) return 0;
+  return (long long)touched[index]->line;
+}
+
+void yl2_ref_issue(int core, int opcode, long long addr_in, const svBitVecVal *data,
+                   const svBitVecVal *mask, int amo_op, int amo_size) {
+  uint64_t addr = (uint64_t)addr_in & 0xFFFFFFFFFFFFull;
+  uint64_t line = addr >> 6;
+  line_t *entry = find_line(line, 1);
+  request_t *request = NULL;
+
+  if (find_request(core, line)) {
+    fail(core, addr, 0, (uint64_t)opcode, "second request to a line with one outstanding");
+    return;
+  }
+  for (int i = 0; i < REQUESTS; i++)
+    if (!requests[core][i].used) {
+      request = &requests[core][i];
+      break;
+    }
+  if (!request) {
+    fail(core, addr, 0, 0, "reference model request table full");
+    return;
+  }
+  request->used = 1;
+  request->line = line;
+  request->addr = addr;
+  request->issued = now;
+  request->opcode = opcode;
+  request->op = -1;
+
+  if (opcode == OPC_EVICT_CLEAN || opcode == OPC_EVICT_DIRTY) entry->l1[core] = ST_I;
+
+  if (opcode == OPC_WRITE_UNCACHED || opcode == OPC_ATOMIC) {
+    op_t *op = NULL;
+    int slot;
+    for (slot = 0; slot < OPS; slot++)
+      if (!entry->ops[slot].used) {
+        op = &entry->ops[slot];
+        break;
+      }
+    if (!op) {
+      fail(core, addr, 0, 0, "reference model op table full");
+      return;
+    }
+    memset(op, 0, sizeof *op);
+    op->used = 1;
+    op->core = core;
+    op->opcode = opcode;
+    op->issued = now;
+    request->op = slot;
+    if (opcode == OPC_WRITE_UNCACHED) {
+      for (int word = 0; word < WORDS; word++) {
+        op->data[word] = ((uint64_t)data[2 * word + 1] << 32) | data[2 * word];
+        op->mask[word] = (uint8_t)((mask[word / 4] >> (8 * (word % 4))) & 0xFF);
+      }
+    } else {
+      int offset = (int)(addr & 63);
+      op->amo_op = amo_op;
+      op->amo_size = amo_size;
+      op->amo_word = offset / 8;
+      op->amo_half = (offset / 4) & 1;
+      if (amo_size)
+        op->operand = ((uint64_t)data[offset / 4 + 1] << 32) | data[offset / 4];
+      else
+        op->operand = data[offset / 4];
+      if (!amo_enabled) op->used = 0;
+    }
+  }
+}
+
+void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_data, int error,
+                   const svBitVecVal *data, int poison) {
+  uint64_t line = (uint64_t)line_in;
+  uint64_t addr = line << 6;
+  line_t *entry = find_line(line, 1);
+  request_t *request = find_request(core, line);
+  word_t seen[WORDS];
+  int request_opcode;
+  const char *name;
+
+  if (!request) {
+    fail(core, addr, 0, (uint64_t)opcode, "grant with no outstanding request");
+    return;
+  }
+  request_opcode = request->opcode;
+  name = opcode_names[request_opcode & 7];
+  if (opcode != request_opcode)
+    fail(core, addr, (uint64_t)request_opcode, (uint64_t)opcode, "grant opcode wrong");
+  if (has_data) words_of(data, poison, seen);
+
+  switch (request_opcode) {
+    case OPC_READ_SHARED:
+    case OPC_READ_UNIQUE:
+    case OPC_UPGRADE: {
+      int want_state = request_opcode == OPC_READ_SHARED ? -1 : GNT_E;
+      if (error) fail(core, addr, 0, 1, "%s granted with error", name);
+      if (state != GNT_S && state != GNT_E)
+        fail(core, addr, GNT_E, (uint64_t)state, "%s granted a state other than S or E", name);
+      else if (want_state >= 0 && state != want_state)
+        fail(core, addr, (uint64_t)want_state, (uint64_t)state, "%s granted the wrong state", name);
+      if (!has_data && request_opcode != OPC_UPGRADE)
+        fail(core, addr, 1, 0, "%s granted without data", name);
+      if (!has_data && request_opcode == OPC_UPGRADE && entry->l1[core] != ST_S)
+        fail(core, addr, ST_S, (uint64_t)entry->l1[core],
+             "Upgrade granted without data to a core that no longer holds the line");
+      if (has_data && request_opcode == OPC_UPGRADE && entry->l1[core] != ST_I)
+        fail(core, addr, ST_I, (uint64_t)entry->l1[core],
+             "Upgrade granted with data while the requester still holds the line in S");
+
+      // one writer or only readers
+      for (int other = 0; other < CORES; other++) {
+        if (other == core) continue;
+        if (state == GNT_E && entry->l1[other] != ST_I)
+          fail(core, addr, ST_I, (uint64_t)entry->l1[other],
+               "E granted while core %d still holds the line", other);
+        if (state == GNT_S && entry->l1[other] >= ST_E)
+          fail(core, addr, ST_S, (uint64_t)entry->l1[other],
+               "S granted while core %d holds the line in E or M", other);
+      }
+      if (has_data) observe_coherent(entry, core, seen, name);
+      if (state == GNT_S || state == GNT_E) entry->l1[core] = state == GNT_S ? ST_S : ST_E;
+      break;
+    }
+
+    case OPC_EVICT_CLEAN:
+    case OPC_EVICT_DIRTY:
+      if (state != GNT_I || has_data || error)
+        fail(core, addr, 0, (uint64_t)(state | has_data << 2 | error << 3),
+             "%s grant not I without data", name);
+      break;
+
+    case OPC_READ_UNCACHED:
+      if (state != GNT_I || !has_data || error)
+        fail(core, addr, 4, (uint64_t)(state | has_data << 2 | error << 3),
+             "ReadUncached grant not I with data");
+      if (has_data) observe_window(entry, core, request->issued, NULL, seen, name);
+      break;
+
+    case OPC_WRITE_UNCACHED:
+      if (state != GNT_I || has_data || error)
+        fail(core, addr, 0, (uint64_t)(state | has_data << 2 | error << 3),
+             "WriteUncached grant not I without data");
+      if (request->op >= 0) commit_op(entry, &entry->ops[request->op], NULL);
+      break;
+
+    case OPC_ATOMIC:
+      if (!amo_enabled) {
+        if (state != GNT_I || has_data || !error)
+          fail(core, request->addr, 8, (uint64_t)(state | has_data << 2 | error << 3),
+               "Atomic without the ALU not granted I with error");
+        break;
+      }
+      if (state != GNT_I || !has_data || error) {
+        fail(core, request->addr, 4, (uint64_t)(state | has_data << 2 | error << 3),
+             "Atomic grant not I with data");
+        break;
+      }
+      observe_window(entry, core, request->issued, &entry->ops[request->op], seen, name);
+      commit_op(entry, &entry->ops[request->op], seen);
+      break;
+  }
+
+  if (request->op >= 0) entry->ops[request->op].used = 0;
+  request->used = 0;
+}
+
+void yl2_ref_snoop(int core, long long line, int opcode, int state_after, int has_data) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  (void)opcode;
+  (void)has_data;
+  entry->l1[core] = state_after ? ST_S : ST_I;
+}
+
+void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int poison) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  word_t seen[WORDS];
+  if (entry->l1[core] != ST_E && entry->l1[core] != ST_M) {
+    fail(core, (uint64_t)line << 6, ST_E, (uint64_t)entry->l1[core],
+         "store by a core that does not own the line");
+    return;
+  }
+  entry->l1[core] = ST_M;
+  words_of(data, poison, seen);
+  for (int word = 0; word < WORDS; word++) {
+    group_clear(&entry->words[word]);
+    set_current(&entry->words[word], &seen[word], 1);
+  }
+}
+
+void yl2_ref_load(int core, long long addr_in, long long value, int poison) {
+  uint64_t addr = (uint64_t)addr_in;
+  line_t *entry = find_line(addr >> 6, 1);
+  int word = (int)((addr >> 3) & 7);
+  word_state_t *state = &entry->words[word];
+  word_t bases[HISTORY];
+  op_t *ops[OPS];
+  unsigned found;
+  word_t seen = {(uint64_t)value, poison};
+  int base_count = current_values(state, bases);
+  int count = pending_ops(entry, word, NULL, ops);
+
+  if (entry->l1[core] == ST_I) {
+    fail(core, addr, 1, 0, "load hit on a line the core does not hold");
+    return;
+  }
+  if (!reachable(bases, base_count, word, ops, count, seen, &found))
+    fail(core, addr, bases[0].value, seen.value, "load hit returns a stale value");
+}
+
+void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int check_poison,
+                   const char *where) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  word_t seen[WORDS];
+  if (!entry) return;
+  words_of(data, poison, seen);
+  for (int word = 0; word < WORDS; word++) {
+    word_t bases[HISTORY];
+    int count = current_values(&entry->words[word], bases);
+    int match = 0;
+    for (int i = 0; i < count; i++) {
+      if (check_poison ? word_equal(bases[i], seen[word])
+                       : (bases[i].poison || bases[i].value == seen[word].value))
+        match = 1;
+    }
+    if (!match)
+      fail(-1, word_addr(entry->line, word), bases[0].value, seen[word].value,
+           "final contents wrong in %s", where);
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,318 @@
+  localparam real PERF_HIT_BYTES_TARGET = 0.85 * 128.0;
+  localparam real PERF_R_BUSY_TARGET = 0.85;
+  localparam int PERF_HIT_LATENCY_TARGET = 14;
+  localparam int PERF_HIT_WINDOW = 20_000;
+  localparam int PERF_WAYS = 16;
+  localparam int PERF_STREAM_WINDOW = 8_000;
+  localparam int PERF_RAMP = 2_000;
+  localparam longint PERF_HIT_TAG = 2000;
+  localparam longint PERF_PREFILL_TAG = 3000;
+  localparam longint PERF_STREAM_TAG = 4000;
+  localparam longint PERF_LATENCY_TAG = 5000;
+
+  // stimulus feed
+  logic [41:0] perf_pool[CORES][$];
+  bit perf_feed_on = 1'b0;
+  bit perf_stream_mode = 1'b0;
+  int perf_feed_depth = 4;
+  int perf_stream_next[CORES];
+
+  // measurement window
+  bit perf_window = 1'b0;
+  longint perf_cycles;
+  longint perf_gnt_beats;
+  longint perf_r_beats[BANKS];
+  longint perf_ar_count[BANKS];
+  longint perf_aw_count[BANKS];
+  longint perf_mshr_sum[BANKS];
+  int perf_mshr_peak[BANKS];
+
+  // unloaded hit latency
+  bit perf_latency_on = 1'b0;
+  longint perf_request_cycle[logic [41:0]];
+  int perf_latency_count;
+  int perf_latency_max;
+  longint perf_latency_sum;
+  logic [41:0] perf_latency_worst_line;
+
+  function automatic logic [5:0] perf_mshr_busy(input int bank);
+    case (bank)
+      0: return u_top.gen_bank[0].u_bank.bk_mshr_busy;
+      1: return u_top.gen_bank[1].u_bank.bk_mshr_busy;
+      2: return u_top.gen_bank[2].u_bank.bk_mshr_busy;
+      default: return u_top.gen_bank[3].u_bank.bk_mshr_busy;
+    endcase
+  endfunction
+
+  function automatic void perf_clear_window();
+    perf_cycles = 0;
+    perf_gnt_beats = 0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      perf_r_beats[bank] = 0;
+      perf_ar_count[bank] = 0;
+      perf_aw_count[bank] = 0;
+      perf_mshr_sum[bank] = 0;
+      perf_mshr_peak[bank] = 0;
+    end
+    gen_mem[0].u_mem.clear_stats();
+    gen_mem[1].u_mem.clear_stats();
+    gen_mem[2].u_mem.clear_stats();
+    gen_mem[3].u_mem.clear_stats();
+  endfunction
+
+  function automatic void perf_memory_occupancy(input int bank, output real average,
+                                                output int peak);
+    longint sum;
+    longint cycles;
+    case (bank)
+      0: begin
+        sum = gen_mem[0].u_mem.reads_outstanding_sum;
+        cycles = gen_mem[0].u_mem.cycles;
+        peak = gen_mem[0].u_mem.reads_outstanding_peak;
+      end
+      1: begin
+        sum = gen_mem[1].u_mem.reads_outstanding_sum;
+        cycles = gen_mem[1].u_mem.cycles;
+        peak = gen_mem[1].u_mem.reads_outstanding_peak;
+      end
+      2: begin
+        sum = gen_mem[2].u_mem.reads_outstanding_sum;
+        cycles = gen_mem[2].u_mem.cycles;
+        peak = gen_mem[2].u_mem.reads_outstanding_peak;
+      end
+      default: begin
+        sum = gen_mem[3].u_mem.reads_outstanding_sum;
+        cycles = gen_mem[3].u_mem.cycles;
+        peak = gen_mem[3].u_mem.reads_outstanding_peak;
+      end
+    endcase
+    average = cycles > 0 ? real'(sum) / real'(cycles) : 0.0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (perf_window && rst_n) begin
+      perf_cycles++;
+      for (int core = 0; core < CORES; core++)
+        if (core_gnt_valid[core] && core_gnt_ready[core] && core_gnt_has_data[core])
+          perf_gnt_beats++;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        logic [5:0] busy;
+        if (m_axi_rvalid[bank] && m_axi_rready[bank]) perf_r_beats[bank]++;
+        if (m_axi_arvalid[bank] && m_axi_arready[bank]) perf_ar_count[bank]++;
+        if (m_axi_awvalid[bank] && m_axi_awready[bank]) perf_aw_count[bank]++;
+        busy = perf_mshr_busy(bank);
+        perf_mshr_sum[bank] += longint'(busy);
+        if (int'(busy) > perf_mshr_peak[bank]) perf_mshr_peak[bank] = int'(busy);
+      end
+    end
+  end
+
+  // request to first grant beat on core 0
+  always @(posedge clk) begin
+    if (perf_latency_on && rst_n) begin
+      if (core_req_valid[0] && core_req_ready[0] && core_req_opcode[3:0] == OPC_READ_SHARED)
+        perf_request_cycle[core_req_addr[47:6]] = cycle_count;
+      if (core_gnt_valid[0] && core_gnt_ready[0] && core_gnt_has_data[0] && !core_gnt_last[0] &&
+          perf_request_cycle.exists(core_gnt_line[41:0])) begin
+        int latency;
+        latency = int'(cycle_count - perf_request_cycle[core_gnt_line[41:0]]);
+        perf_request_cycle.delete(core_gnt_line[41:0]);
+        perf_latency_count++;
+        perf_latency_sum += longint'(latency);
+        if (latency > perf_latency_max) begin
+          perf_latency_max = latency;
+          perf_latency_worst_line = core_gnt_line[41:0];
+        end
+      end
+    end
+  end
+
+  // line j of a core's stream, spread over every bank and set
+  function automatic logic [41:0] perf_stream_line(input int core, input int index);
+    int row;
+    row = (index / BANKS) * CORES + core;
+    return make_line((index + core) % BANKS, row % SETS, PERF_STREAM_TAG + longint'(row) / longint'(SETS),
+                     SET_BITS);
+  endfunction
+
+  always @(posedge clk) begin
+    if (perf_feed_on && rst_n) begin
+      for (int core = 0; core < CORES; core++) begin
+        while (cmd_queue[core].size() < perf_feed_depth) begin
+          logic [41:0] line;
+          if (perf_stream_mode) begin
+            line = perf_stream_line(core, perf_stream_next[core]);
+            perf_stream_next[core]++;
+          end else begin
+            line = perf_pool[core][$urandom_range(perf_pool[core].size() - 1)];
+          end
+          push(core, CMD_LOAD, {line, 6'd0});
+        end
+      end
+    end
+  end
+
+  function automatic void perf_core_knobs(input int lines_held, input int outstanding);
+    for (int core = 0; core < CORES; core++) begin
+      capacity[core] = lines_held;
+      max_outstanding[core] = outstanding;
+      grant_ready_pct[core] = 100;
+      snoop_ready_pct[core] = 100;
+      ack_delay_max[core] = 0;
+    end
+  endfunction
+
+  function automatic void perf_memory_knobs(input int read_latency);
+    for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, read_latency, 100, 1'b0, 1'b0);
+  endfunction
+
+  task automatic perf_flush_all();
+    for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
+    wait_idle(64);
+  endtask
+
+  // private pools of one core each, so every read is a hit without snoops
+  task automatic test_perf_hit_bandwidth();
+    int lines_per_core;
+    real bytes_per_cycle;
+    longint memory_reads;
+    lines_per_core = SETS * 4 < 512 ? SETS * 4 : 512;
+    perf_core_knobs(32, 64);
+    perf_memory_knobs(20);
+    for (int core = 0; core < CORES; core++) begin
+      perf_pool[core].delete();
+      for (int index = 0; index < lines_per_core; index++) begin
+        int row;
+        row = core * (lines_per_core / BANKS) + index / BANKS;
+        perf_pool[core].push_back(make_line(index % BANKS, row % SETS,
+                                            PERF_HIT_TAG + longint'(row) / longint'(SETS), SET_BITS));
+      end
+      foreach (perf_pool[core][index]) push(core, CMD_LOAD, {perf_pool[core][index], 6'd0});
+    end
+    perf_flush_all();
+
+    perf_stream_mode = 1'b0;
+    perf_feed_on = 1'b1;
+    run_cycles(PERF_RAMP);
+    perf_clear_window();
+    perf_window = 1'b1;
+    run_cycles(PERF_HIT_WINDOW);
+    perf_window = 1'b0;
+    perf_feed_on = 1'b0;
+
+    bytes_per_cycle = real'(perf_gnt_beats * 32) / real'(perf_cycles);
+    memory_reads = perf_ar_count[0] + perf_ar_count[1] + perf_ar_count[2] + perf_ar_count[3];
+    $display("PERF hit bandwidth: %0.1f bytes per cycle over %0d cycles (target %0.1f), %0d grant beats, %0d memory reads",
+             bytes_per_cycle, perf_cycles, PERF_HIT_BYTES_TARGET, perf_gnt_beats, memory_reads);
+    for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+    if (bytes_per_cycle < PERF_HIT_BYTES_TARGET)
+      finish(1'b0, $sformatf("hit bandwidth %0.1f bytes per cycle below %0.1f", bytes_per_cycle,
+                             PERF_HIT_BYTES_TARGET));
+    if (memory_reads * 100 > perf_gnt_beats)
+      finish(1'b0, $sformatf("%0d memory reads in the window, the stream was not hits",
+                             memory_reads));
+    wait_idle(64);
+  endtask
+
+  // every way filled, odd ways dirty, then a stream of new lines
+  task automatic test_perf_stream();
+    int failed_banks;
+    longint reads;
+    longint writes;
+    perf_core_knobs(48, 64);
+    perf_memory_knobs(20);
+    for (int way = 0; way < PERF_WAYS; way++)
+      for (int set = 0; set < SETS; set++)
+        for (int bank = 0; bank < BANKS; bank++) begin
+          int core;
+          logic [47:0] addr;
+          core = (set * BANKS + bank + way) % CORES;
+          addr = {make_line(bank, set, PERF_PREFILL_TAG + longint'(way), SET_BITS), 6'd0};
+          if (way % 2 == 1) push_write(core, addr, '1, 1'b1);
+          else push(core, CMD_LOAD, addr);
+        end
+    perf_flush_all();
+    $display("PERF stream: prefill of %0d lines done at cycle %0d", SETS * BANKS * PERF_WAYS,
+             cycle_count);
+
+    perf_memory_knobs(60);
+    for (int core = 0; core < CORES; core++) perf_stream_next[core] = 0;
+    perf_stream_mode = 1'b1;
+    perf_feed_on = 1'b1;
+    run_cycles(PERF_RAMP);
+    perf_clear_window();
+    perf_window = 1'b1;
+    run_cycles(PERF_STREAM_WINDOW);
+    perf_window = 1'b0;
+    perf_feed_on = 1'b0;
+    perf_stream_mode = 1'b0;
+
+    failed_banks = 0;
+    reads = 0;
+    writes = 0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      real busy;
+      real memory_average;
+      int memory_peak;
+      busy = real'(perf_r_beats[bank]) / real'(perf_cycles);
+      perf_memory_occupancy(bank, memory_average, memory_peak);
+      $display("PERF stream bank %0d: R busy %0.1f%% (target %0.0f%%), %0d reads, %0d writes, MSHR average %0.1f peak %0d, reads outstanding average %0.1f peak %0d",
+               bank, 100.0 * busy, 100.0 * PERF_R_BUSY_TARGET, perf_ar_count[bank],
+               perf_aw_count[bank], real'(perf_mshr_sum[bank]) / real'(perf_cycles),
+               perf_mshr_peak[bank], memory_average, memory_peak);
+      if (busy < PERF_R_BUSY_TARGET) failed_banks++;
+      reads += perf_ar_count[bank];
+      writes += perf_aw_count[bank];
+    end
+    $display("PERF stream: %0d cycles, dirty victims %0.1f%% of misses", perf_cycles,
+             reads > 0 ? 100.0 * real'(writes) / real'(reads) : 0.0);
+    for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+    if (failed_banks > 0)
+      finish(1'b0, $sformatf("R busy below %0.0f%% on %0d banks", 100.0 * PERF_R_BUSY_TARGET,
+                             failed_banks));
+    wait_idle(64);
+  endtask
+
+  // one request at a time into an idle block
+  task automatic test_perf_hit_latency();
+    logic [47:0] lines[16];
+    perf_core_knobs(64, 8);
+    perf_memory_knobs(20);
+    for (int index = 0; index < 16; index++) begin
+      lines[index] = address(index % BANKS, (index * 37 + 5) % SETS, PERF_LATENCY_TAG + longint'(index), 0);
+      push(1, CMD_LOAD, lines[index]);
+    end
+    push(1, CMD_FLUSH, '0);
+    wait_idle(64);
+
+    perf_latency_count = 0;
+    perf_latency_max = 0;
+    perf_latency_sum = 0;
+    perf_request_cycle.delete();
+    perf_latency_on = 1'b1;
+    for (int index = 0; index < 16; index++) begin
+      push(0, CMD_LOAD, lines[index]);
+      wait_idle(32);
+    end
+    perf_latency_on = 1'b0;
+
+    $display("PERF hit latency: worst %0d cycles (line %h), average %0.1f over %0d hits (target %0d)",
+             perf_latency_max, perf_latency_worst_line,
+             perf_latency_count > 0 ? real'(perf_latency_sum) / real'(perf_latency_count) : 0.0,
+             perf_latency_count, PERF_HIT_LATENCY_TARGET);
+    if (perf_latency_count != 16)
+      finish(1'b0, $sformatf("%0d of 16 hit latencies measured", perf_latency_count));
+    if (perf_latency_max > PERF_HIT_LATENCY_TARGET)
+      finish(1'b0, $sformatf("hit latency %0d cycles above %0d", perf_latency_max,
+                             PERF_HIT_LATENCY_TARGET));
+  endtask
+
+  task automatic perf_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "perf_hit_bandwidth": test_perf_hit_bandwidth();
+      "perf_stream": test_perf_stream();
+      "perf_hit_latency": test_perf_hit_latency();
+      default: found = 1'b0;
+    endcase
+  endtask
