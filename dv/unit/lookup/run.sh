@@ -1,0 +1,39 @@
+#!/bin/bash
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-$root/build/unitverif/lookup}
+mkdir -p "$build"
+cd "$root"
+
+tests="mix same_line hit_drain credit_block wb_park rrpv_hazard few_entries"
+seeds="1 2 3"
+
+verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  +incdir+rtl/include --top-module tb_lookup --Mdir "$build" -o tb_lookup \
+  rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_ram_1r1w.v \
+  rtl/lib/yl2_ram_sp.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v \
+  rtl/bank/yl2_repl.v rtl/bank/yl2_dir.v rtl/bank/yl2_tagpipe_inq.v \
+  rtl/bank/yl2_tagpipe_dec.v rtl/bank/yl2_tagpipe.v \
+  dv/sva/yl2_tagpipe_sva.sv dv/sva/yl2_dir_sva.sv dv/sva/yl2_repl_sva.sv \
+  dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
+  dv/unit/lookup/tb_lookup.sv > "$build/build.log" 2>&1 ||
+  { tail -40 "$build/build.log"; echo "FAIL: lookup build"; exit 1; }
+
+passed=0
+failed=0
+for t in $tests; do
+  for s in $seeds; do
+    log="$build/$t.$s.log"
+    timeout 900 "$build/tb_lookup" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 > "$log" 2>&1
+    if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
+      echo "PASS: $t seed $s"
+      passed=$((passed + 1))
+    else
+      echo "FAIL: $t seed $s"
+      grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
+      failed=$((failed + 1))
+    fi
+  done
+done
+echo "lookup: $passed passed, $failed failed"
+[ $failed -eq 0 ]

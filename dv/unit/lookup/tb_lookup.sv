@@ -1,0 +1,1994 @@
+module tb_lookup;
+
+  `include "yl2_defs.vh"
+
+  localparam SETS = 32;
+  localparam SW = 5;
+  localparam TAG_W = 40 - SW;
+  localparam TAG_CODE_W = 48 - SW;
+  localparam STATE_CODE_W = 21;
+  localparam [1:0] BANK = 2'd2;
+  localparam MAX_OUT = 4096;
+
+  localparam OUT_HIT = 0;
+  localparam OUT_TXN = 1;
+  localparam OUT_ALLOC = 2;
+  localparam OUT_NONALLOC = 3;
+
+  localparam L1_I = 0;
+  localparam L1_S = 1;
+  localparam L1_E = 2;
+  localparam L1_M = 3;
+
+  localparam PH_WAIT = 0;
+  localparam PH_GRANT = 1;
+  localparam PH_CMP = 2;
+  localparam PH_DONE = 3;
+  localparam PH_RETIRE = 4;
+  localparam PH_RETIRING = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle;
+  int errors;
+  string test;
+  int seed;
+
+  // random source
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return (n == 0) ? 0 : int'(rng_state[47:16] % n);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("FAIL %s seed=%0d cycle=%0d: %s", test, seed, cycle, what);
+  endfunction
+
+  // request and eviction lanes
+  logic xb_req_valid, xb_req_poison, xb_req_last;
+  logic [ 61:0] xb_req_hdr;
+  logic [255:0] xb_req_data;
+  logic [ 31:0] xb_req_mask;
+  logic xb_evict_valid, xb_evict_poison, xb_evict_last;
+  logic [ 61:0] xb_evict_hdr;
+  logic [255:0] xb_evict_data;
+  logic [  8:0] bk_req_credit;
+  logic [  7:0] bk_evict_credit;
+  logic [8:0] xb_gntd_credit, xb_gntn_credit;
+  logic bk_gntn_valid;
+  logic [52:0] bk_gntn_hdr;
+  logic [17:0] cfg_class_of_src;
+  logic [63:0] cfg_way_mask;
+  logic tp_err_valid;
+  logic [3:0] tp_err_kind, tp_err_way;
+  logic [47:0] tp_err_addr;
+  logic [ 7:0] tp_err_syndrome;
+
+  // arrays
+  logic tp_dir_ren_t0, tp_dir_wen, dir_init_done;
+  logic [SW-1:0] tp_dir_raddr_t0, tp_dir_waddr;
+  logic [  16*TAG_CODE_W-1:0] dir_tag_code_t1;
+  logic [16*STATE_CODE_W-1:0] dir_state_code_t1;
+  logic [15:0] dir_oos_t1, tp_dir_tag_wmask, tp_dir_state_wmask, tp_dir_oos_wmask, tp_dir_oos_wdata;
+  logic [16*(TAG_W+1)-1:0] tp_dir_tag_wdata;
+  logic [16*15-1:0] tp_dir_state_wdata;
+
+  // miss entries
+  logic [41:0] tp_cam_line_t2;
+  logic [SW-1:0] tp_cam_set_t2;
+  logic ms_cam_hit_t2, ms_cam_victim_t2, ms_cam_mergeable_t2, ms_maint_free;
+  logic [5:0] ms_cam_idx_t2, ms_free_count, ms_alloc_idx;
+  logic [15:0] ms_set_ways_t2;
+  logic tp_alloc_valid_t3, tp_alloc_gnt_data_t3, tp_alloc_gnt_t3, tp_alloc_credit_t3;
+  logic tp_alloc_snp_opcode_t3, tp_alloc_victim_t3, tp_alloc_wb_t3;
+  logic [1:0] tp_alloc_kind_t3, tp_alloc_gnt_state_t3;
+  logic [41:0] tp_alloc_line_t3, tp_alloc_victim_line_t3;
+  logic [SW-1:0] tp_alloc_set_t3;
+  logic [3:0] tp_alloc_way_t3, tp_alloc_src_t3, tp_alloc_opcode_t3, tp_alloc_wb_idx_t3;
+  logic [14:0] tp_alloc_dir_t3, tp_alloc_victim_dir_t3;
+  logic [7:0] tp_alloc_snp_targets_t3;
+  logic tp_merge_valid_t3;
+  logic [5:0] tp_merge_idx_t3;
+  logic ms_retire_valid;
+  logic [5:0] ms_retire_idx;
+  logic [SW-1:0] ms_retire_set;
+  logic ms_cmp_valid, tp_cmp_ready, ms_cmp_tag_we, ms_cmp_tag_valid;
+  logic [5:0] ms_cmp_idx;
+  logic [SW-1:0] ms_cmp_set;
+  logic [3:0] ms_cmp_way;
+  logic [41:0] ms_cmp_line;
+  logic [14:0] ms_cmp_dir;
+  logic tp_cmp_done_valid;
+  logic [5:0] tp_cmp_done_idx;
+  logic [8:0] tp_gntd_avail, tp_gntn_avail;
+  logic ms_gntd_take, ms_gntn_valid, tp_gntn_ready;
+  logic [3:0] ms_gntd_dest;
+  logic [52:0] ms_gntn_hdr;
+  logic tp_gnt_issue_valid_t4;
+  logic [3:0] tp_gnt_issue_dest_t4;
+  logic [7:0] sn_block_src;
+
+  // data array and writeback entries
+  logic tp_dreq_valid_t4, tp_dreq_amo_size_t4, dt_hold;
+  logic [1:0] tp_dreq_op_t4, tp_dreq_poison_t4;
+  logic [SW-1:0] tp_dreq_set_t4;
+  logic [3:0] tp_dreq_way_t4, tp_dreq_wb_idx_t4, tp_dreq_amo_op_t4;
+  logic [511:0] tp_dreq_data_t4;
+  logic [ 63:0] tp_dreq_mask_t4;
+  logic [ 52:0] tp_dreq_gnt_hdr_t4;
+  logic [  5:0] tp_dreq_amo_offset_t4;
+  logic mm_wb_avail, mm_wb_freed;
+  logic [3:0] mm_wb_free_idx;
+  logic tp_wb_alloc_t3, tp_wb_array_t3, tp_wb_wait_t3;
+  logic [41:0] tp_wb_line_t3;
+
+  yl2_dir #(
+      .SETS(SETS)
+  ) u_dir (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tp_dir_ren_t0     (tp_dir_ren_t0),
+      .tp_dir_raddr_t0   (tp_dir_raddr_t0),
+      .dir_tag_code_t1   (dir_tag_code_t1),
+      .dir_state_code_t1 (dir_state_code_t1),
+      .dir_oos_t1        (dir_oos_t1),
+      .tp_dir_wen        (tp_dir_wen),
+      .tp_dir_waddr      (tp_dir_waddr),
+      .tp_dir_tag_wmask  (tp_dir_tag_wmask),
+      .tp_dir_tag_wdata  (tp_dir_tag_wdata),
+      .tp_dir_state_wmask(tp_dir_state_wmask),
+      .tp_dir_state_wdata(tp_dir_state_wdata),
+      .tp_dir_oos_wmask  (tp_dir_oos_wmask),
+      .tp_dir_oos_wdata  (tp_dir_oos_wdata),
+      .dir_init_done     (dir_init_done)
+  );
+
+  yl2_tagpipe #(
+      .SETS   (SETS),
+      .PART_EN(1),
+      .AMO_EN (1)
+  ) u_tagpipe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .xb_req_valid           (xb_req_valid),
+      .xb_req_hdr             (xb_req_hdr),
+      .xb_req_data            (xb_req_data),
+      .xb_req_mask            (xb_req_mask),
+      .xb_req_poison          (xb_req_poison),
+      .xb_req_last            (xb_req_last),
+      .xb_evict_valid         (xb_evict_valid),
+      .xb_evict_hdr           (xb_evict_hdr),
+      .xb_evict_data          (xb_evict_data),
+      .xb_evict_poison        (xb_evict_poison),
+      .xb_evict_last          (xb_evict_last),
+      .bk_req_credit          (bk_req_credit),
+      .bk_evict_credit        (bk_evict_credit),
+      .xb_gntd_credit         (xb_gntd_credit),
+      .xb_gntn_credit         (xb_gntn_credit),
+      .bk_gntn_valid          (bk_gntn_valid),
+      .bk_gntn_hdr            (bk_gntn_hdr),
+      .cfg_class_of_src       (cfg_class_of_src),
+      .cfg_way_mask           (cfg_way_mask),
+      .tp_err_valid           (tp_err_valid),
+      .tp_err_kind            (tp_err_kind),
+      .tp_err_addr            (tp_err_addr),
+      .tp_err_way             (tp_err_way),
+      .tp_err_syndrome        (tp_err_syndrome),
+      .tp_dir_ren_t0          (tp_dir_ren_t0),
+      .tp_dir_raddr_t0        (tp_dir_raddr_t0),
+      .dir_tag_code_t1        (dir_tag_code_t1),
+      .dir_state_code_t1      (dir_state_code_t1),
+      .dir_oos_t1             (dir_oos_t1),
+      .tp_dir_wen             (tp_dir_wen),
+      .tp_dir_waddr           (tp_dir_waddr),
+      .tp_dir_tag_wmask       (tp_dir_tag_wmask),
+      .tp_dir_tag_wdata       (tp_dir_tag_wdata),
+      .tp_dir_state_wmask     (tp_dir_state_wmask),
+      .tp_dir_state_wdata     (tp_dir_state_wdata),
+      .tp_dir_oos_wmask       (tp_dir_oos_wmask),
+      .tp_dir_oos_wdata       (tp_dir_oos_wdata),
+      .dir_init_done          (dir_init_done),
+      .tp_cam_line_t2         (tp_cam_line_t2),
+      .tp_cam_set_t2          (tp_cam_set_t2),
+      .ms_cam_hit_t2          (ms_cam_hit_t2),
+      .ms_cam_idx_t2          (ms_cam_idx_t2),
+      .ms_cam_victim_t2       (ms_cam_victim_t2),
+      .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
+      .ms_set_ways_t2         (ms_set_ways_t2),
+      .ms_free_count          (ms_free_count),
+      .ms_maint_free          (ms_maint_free),
+      .tp_alloc_valid_t3      (tp_alloc_valid_t3),
+      .tp_alloc_kind_t3       (tp_alloc_kind_t3),
+      .tp_alloc_line_t3       (tp_alloc_line_t3),
+      .tp_alloc_set_t3        (tp_alloc_set_t3),
+      .tp_alloc_way_t3        (tp_alloc_way_t3),
+      .tp_alloc_src_t3        (tp_alloc_src_t3),
+      .tp_alloc_opcode_t3     (tp_alloc_opcode_t3),
+      .tp_alloc_gnt_state_t3  (tp_alloc_gnt_state_t3),
+      .tp_alloc_gnt_data_t3   (tp_alloc_gnt_data_t3),
+      .tp_alloc_gnt_t3        (tp_alloc_gnt_t3),
+      .tp_alloc_credit_t3     (tp_alloc_credit_t3),
+      .tp_alloc_dir_t3        (tp_alloc_dir_t3),
+      .tp_alloc_snp_targets_t3(tp_alloc_snp_targets_t3),
+      .tp_alloc_snp_opcode_t3 (tp_alloc_snp_opcode_t3),
+      .tp_alloc_victim_t3     (tp_alloc_victim_t3),
+      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3),
+      .tp_alloc_victim_dir_t3 (tp_alloc_victim_dir_t3),
+      .tp_alloc_wb_t3         (tp_alloc_wb_t3),
+      .tp_alloc_wb_idx_t3     (tp_alloc_wb_idx_t3),
+      .ms_alloc_idx           (ms_alloc_idx),
+      .tp_merge_valid_t3      (tp_merge_valid_t3),
+      .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .ms_retire_valid        (ms_retire_valid),
+      .ms_retire_idx          (ms_retire_idx),
+      .ms_retire_set          (ms_retire_set),
+      .ms_cmp_valid           (ms_cmp_valid),
+      .tp_cmp_ready           (tp_cmp_ready),
+      .ms_cmp_idx             (ms_cmp_idx),
+      .ms_cmp_set             (ms_cmp_set),
+      .ms_cmp_way             (ms_cmp_way),
+      .ms_cmp_tag_we          (ms_cmp_tag_we),
+      .ms_cmp_tag_valid       (ms_cmp_tag_valid),
+      .ms_cmp_line            (ms_cmp_line),
+      .ms_cmp_dir             (ms_cmp_dir),
+      .tp_cmp_done_valid      (tp_cmp_done_valid),
+      .tp_cmp_done_idx        (tp_cmp_done_idx),
+      .tp_gntd_avail          (tp_gntd_avail),
+      .tp_gntn_avail          (tp_gntn_avail),
+      .ms_gntd_take           (ms_gntd_take),
+      .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntn_valid          (ms_gntn_valid),
+      .tp_gntn_ready          (tp_gntn_ready),
+      .ms_gntn_hdr            (ms_gntn_hdr),
+      .tp_gnt_issue_valid_t4  (tp_gnt_issue_valid_t4),
+      .tp_gnt_issue_dest_t4   (tp_gnt_issue_dest_t4),
+      .sn_block_src           (sn_block_src),
+      .tp_dreq_valid_t4       (tp_dreq_valid_t4),
+      .tp_dreq_op_t4          (tp_dreq_op_t4),
+      .tp_dreq_set_t4         (tp_dreq_set_t4),
+      .tp_dreq_way_t4         (tp_dreq_way_t4),
+      .tp_dreq_data_t4        (tp_dreq_data_t4),
+      .tp_dreq_mask_t4        (tp_dreq_mask_t4),
+      .tp_dreq_poison_t4      (tp_dreq_poison_t4),
+      .tp_dreq_gnt_hdr_t4     (tp_dreq_gnt_hdr_t4),
+      .tp_dreq_wb_idx_t4      (tp_dreq_wb_idx_t4),
+      .tp_dreq_amo_op_t4      (tp_dreq_amo_op_t4),
+      .tp_dreq_amo_size_t4    (tp_dreq_amo_size_t4),
+      .tp_dreq_amo_offset_t4  (tp_dreq_amo_offset_t4),
+      .dt_hold                (dt_hold),
+      .mm_wb_avail            (mm_wb_avail),
+      .mm_wb_free_idx         (mm_wb_free_idx),
+      .tp_wb_alloc_t3         (tp_wb_alloc_t3),
+      .tp_wb_line_t3          (tp_wb_line_t3),
+      .tp_wb_array_t3         (tp_wb_array_t3),
+      .tp_wb_wait_t3          (tp_wb_wait_t3),
+      .mm_wb_freed            (mm_wb_freed)
+  );
+
+  // knobs
+  int max_entries;
+  int wb_capacity;
+  int hold_percent;
+  int block_percent;
+  int fill_min, fill_max;
+  int credit_free_percent;
+  bit cmp_sync;
+  bit [8:0] dest_stall;
+  bit generate_on;
+  int gen_percent;
+
+  // address helpers
+  function automatic [41:0] line_of(int set, int tag);
+    return {tag[TAG_W-1:0], set[SW-1:0], BANK};
+  endfunction
+
+  function automatic int set_of(logic [41:0] line);
+    return int'(line[SW+1:2]);
+  endfunction
+
+  function automatic [14:0] dir_word(bit dirty, bit [7:0] sharers, bit owner_valid, int owner,
+                                     int rrpv);
+    logic [14:0] word;
+    word = '0;
+    word[1:0] = rrpv[1:0];
+    word[2] = dirty;
+    word[10:3] = sharers;
+    word[13:11] = owner[2:0];
+    word[14] = owner_valid;
+    return word;
+  endfunction
+
+  // directory reference, RRPV kept as a set of possible values
+  bit ref_valid[SETS][16];
+  logic [41:0] ref_line[SETS][16];
+  logic [14:0] ref_dir[SETS][16];
+  bit [3:0] ref_rrpv[SETS][16];
+  int last_age_cycle[SETS];
+  int last_age_dmax[SETS];
+
+  function automatic int find_way(logic [41:0] line);
+    int s;
+    s = set_of(line);
+    for (int w = 0; w < 16; w++) if (ref_valid[s][w] && ref_line[s][w] == line) return w;
+    return -1;
+  endfunction
+
+  // owner number is a don't care while the owner is not valid
+  function automatic bit dir_same(logic [14:0] a, logic [14:0] b);
+    return a[2] == b[2] && a[10:3] == b[10:3] && a[14] == b[14] && (!a[14] || a[13:11] == b[13:11]);
+  endfunction
+
+  function automatic int rrpv_min(bit [3:0] m);
+    for (int v = 0; v < 4; v++) if (m[v]) return v;
+    return 3;
+  endfunction
+
+  function automatic int rrpv_max(bit [3:0] m);
+    for (int v = 3; v >= 0; v--) if (m[v]) return v;
+    return 0;
+  endfunction
+
+  function automatic bit [3:0] rrpv_shift(bit [3:0] m, int dlo, int dhi);
+    bit [3:0] r;
+    r = '0;
+    for (int v = 0; v < 4; v++)
+    if (m[v]) for (int d = dlo; d <= dhi; d++) r[(v+d>3)?3 : v+d] = 1'b1;
+    return r;
+  endfunction
+
+  // L1 model used to keep the traffic legal and to answer snoops
+  int l1_state[8][int];
+  bit l1_evicting[8][int];
+  bit l1_evict_dirty[8][int];
+
+  function automatic int l1_get(int core, logic [41:0] line);
+    if (!l1_state[core].exists(int'(line[31:0]))) return L1_I;
+    return l1_state[core][int'(line[31:0])];
+  endfunction
+
+  // apply a snoop to one core, returns {data, kept S}
+  function automatic bit [1:0] l1_snoop(int core, logic [41:0] line, bit downgrade);
+    int key;
+    int st;
+    key = int'(line[31:0]);
+    if (l1_evicting[core].exists(key) && l1_evicting[core][key])
+      return {l1_evict_dirty[core][key], 1'b0};
+    st = l1_get(core, line);
+    if (st == L1_I) return 2'b00;
+    l1_state[core][key] = downgrade ? L1_S : L1_I;
+    return {st == L1_M, downgrade};
+  endfunction
+
+  // outstanding requests
+  typedef struct {
+    bit valid;
+    int src;
+    logic [3:0] opc;
+    logic [41:0] line;
+    logic [5:0] offset;
+    bit two_beats;
+    logic [511:0] data;
+    logic [63:0] mask;
+    logic [1:0] poison;
+    logic [3:0] amo_op;
+    bit amo_size;
+    int arrive;
+    int sent;
+  } req_t;
+
+  req_t reqs[MAX_OUT];
+  int open_reqs;
+  int total_sent, total_granted;
+
+  function automatic int find_req(int src, logic [41:0] line);
+    for (int i = 0; i < MAX_OUT; i++)
+    if (reqs[i].valid && reqs[i].src == src && reqs[i].line == line) return i;
+    return -1;
+  endfunction
+
+  // expected outcome of a lookup from the grant table
+  typedef struct {
+    int outcome;
+    logic [1:0] gstate;
+    bit gdata;
+    bit gnt;
+    logic [7:0] targets;
+    bit snp_opc;
+    bit write;
+    bit amo;
+    logic [14:0] newdir;
+    bit [3:0] newrrpv;
+  } expect_t;
+
+  function automatic expect_t classify(int src, logic [3:0] opc, logic [41:0] line);
+    expect_t x;
+    int s, w;
+    logic [14:0] d;
+    logic [7:0] sh, rb, others;
+    bit ov;
+    int ow;
+    s = set_of(line);
+    w = find_way(line);
+    x = '{default: 0};
+    x.gnt = 1'b1;
+    rb = (src < 8) ? 8'(1 << src) : 8'h00;
+    if (w >= 0) begin
+      d = ref_dir[s][w];
+      x.newdir = d;
+      x.newrrpv = ref_rrpv[s][w] | 4'b0001;
+    end else begin
+      d = '0;
+    end
+    sh = d[10:3];
+    ov = d[14];
+    ow = int'(d[13:11]);
+    others = sh & ~rb;
+    case (opc)
+      YL2_OPC_READ_SHARED: begin
+        x.gdata = 1'b1;
+        if (w < 0) begin
+          x.outcome = OUT_ALLOC;
+          x.gstate  = YL2_STATE_E;
+        end else if (others == 0) begin
+          x.gstate  = YL2_STATE_E;
+          x.newdir  = dir_word(d[2], rb, 1'b1, src, 0);
+          x.newrrpv = 4'b0001;
+        end else if (ov && ow != src) begin
+          x.outcome = OUT_TXN;
+          x.gstate  = YL2_STATE_S;
+          x.targets = 8'(1 << ow);
+          x.snp_opc = YL2_SNP_DOWNGRADE;
+        end else begin
+          x.gstate  = YL2_STATE_S;
+          x.newdir  = dir_word(d[2], sh | rb, 1'b0, 0, 0);
+          x.newrrpv = 4'b0001;
+        end
+      end
+      YL2_OPC_READ_UNIQUE, YL2_OPC_UPGRADE: begin
+        x.gstate = YL2_STATE_E;
+        x.gdata  = !(opc == YL2_OPC_UPGRADE && w >= 0 && (sh & rb) != 0);
+        if (w < 0) begin
+          x.outcome = OUT_ALLOC;
+        end else if (others == 0) begin
+          x.newdir  = dir_word(d[2], rb, 1'b1, src, 0);
+          x.newrrpv = 4'b0001;
+        end else begin
+          x.outcome = OUT_TXN;
+          x.targets = others;
+          x.snp_opc = YL2_SNP_INVALIDATE;
+        end
+      end
+      YL2_OPC_EVICT_CLEAN, YL2_OPC_EVICT_DIRTY: begin
+        x.gstate = YL2_STATE_I;
+        if (w >= 0 && (sh & rb) != 0) begin
+          x.newdir[10:3] = sh & ~rb;
+          if (ov && ow == src) begin
+            x.newdir[14] = 1'b0;
+            if (opc == YL2_OPC_EVICT_DIRTY) begin
+              x.newdir[2] = 1'b1;
+              x.write = 1'b1;
+            end
+          end
+        end
+      end
+      YL2_OPC_READ_UNCACHED: begin
+        x.gstate = YL2_STATE_I;
+        x.gdata  = 1'b1;
+        if (w < 0) begin
+          x.outcome = OUT_NONALLOC;
+        end else if (ov && ow != src) begin
+          x.outcome = OUT_TXN;
+          x.targets = 8'(1 << ow);
+          x.snp_opc = YL2_SNP_DOWNGRADE;
+        end
+      end
+      default: begin
+        x.gstate = YL2_STATE_I;
+        x.gdata  = (opc == YL2_OPC_ATOMIC);
+        if (w < 0) begin
+          x.outcome = OUT_ALLOC;
+          x.gnt = 1'b0;
+        end else if (sh != 0) begin
+          x.outcome = OUT_TXN;
+          x.gnt = 1'b0;
+          x.targets = sh;
+          x.snp_opc = YL2_SNP_INVALIDATE;
+        end else begin
+          x.newdir[2] = 1'b1;
+          x.write = (opc == YL2_OPC_WRITE_UNCACHED);
+          x.amo = (opc == YL2_OPC_ATOMIC);
+        end
+      end
+    endcase
+    return x;
+  endfunction
+
+  // miss entry model
+  bit e_valid[32];
+  int e_kind[32];
+  logic [41:0] e_line[32];
+  int e_set[32];
+  int e_way[32];
+  int e_src[32];
+  logic [3:0] e_opc[32];
+  bit e_gnt[32];
+  logic [1:0] e_gstate[32];
+  bit e_gdata[32];
+  bit e_credit[32];
+  logic [14:0] e_dir[32];
+  logic [7:0] e_targets[32];
+  bit e_snp_opc[32];
+  bit e_victim[32];
+  logic [41:0] e_vline[32];
+  logic [14:0] e_vdir[32];
+  bit e_wb[32];
+  int e_wb_idx[32];
+  int e_merges[32];
+  int e_phase[32];
+  int e_timer[32];
+  int e_alloc_cycle[32];
+  logic [14:0] e_newdir[32];
+  bit e_cmp_tag[32];
+  bit e_granted[32];
+  bit e_gntn_sent[32];
+  int entries_used;
+  bit merge_ok_now[32];
+  bit merge_ok_prev[32];
+  int allocs, merges_seen, retires;
+
+  // recently retired entries for the one-cycle CAM window
+  int rr_cycle[32];
+  logic [41:0] rr_line[32];
+  logic [41:0] rr_vline[32];
+  bit rr_victim[32];
+  int rr_set[32];
+  int rr_way[32];
+  bit rr_reserve[32];
+
+  function automatic bit reserves_way(int i);
+    return e_kind[i] != 1;
+  endfunction
+
+  // CAM and set reservation, combinational over the registered entries
+  always_comb begin
+    ms_cam_hit_t2 = 1'b0;
+    ms_cam_idx_t2 = '0;
+    ms_cam_victim_t2 = 1'b0;
+    ms_cam_mergeable_t2 = 1'b0;
+    ms_set_ways_t2 = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (e_valid[i]) begin
+        if (e_line[i] == tp_cam_line_t2) begin
+          ms_cam_hit_t2 = 1'b1;
+          ms_cam_idx_t2 = 6'(i);
+          ms_cam_victim_t2 = 1'b0;
+          ms_cam_mergeable_t2 = e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
+        end else if (e_victim[i] && e_vline[i] == tp_cam_line_t2) begin
+          ms_cam_hit_t2 = 1'b1;
+          ms_cam_idx_t2 = 6'(i);
+          ms_cam_victim_t2 = 1'b1;
+          ms_cam_mergeable_t2 = 1'b0;
+        end
+        if (e_set[i] == int'(tp_cam_set_t2) && reserves_way(i)) ms_set_ways_t2[e_way[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ms_alloc_idx = 6'd63;
+    for (int i = 31; i >= 0; i--) if (!e_valid[i] && i < max_entries) ms_alloc_idx = 6'(i);
+  end
+
+  assign ms_maint_free = 1'b1;
+
+  // grant credits taken by the entries
+  logic take_valid;
+  int take_idx;
+  logic count_take;
+  logic [3:0] count_dest;
+  assign ms_gntd_take = count_take || (take_valid && tp_gntd_avail[e_src[take_idx]]);
+  assign ms_gntd_dest = count_take ? count_dest : 4'(e_src[take_idx]);
+
+  always_comb begin
+    ms_free_count = '0;
+    for (int i = 0; i < 32; i++)
+    if (!e_valid[i] && i < max_entries) ms_free_count = ms_free_count + 6'd1;
+  end
+
+  // destination grant buffers
+  int gd_occ[9], gn_occ[9];
+  int gd_count[9];
+
+  // writeback entries
+  bit wb_busy[16];
+  bit wb_kick;
+  bit wb_array[16];
+  bit wb_got_array[16];
+  bit wb_released[16];
+  int wb_timer[16];
+
+  always_comb begin
+    mm_wb_avail = 1'b0;
+    mm_wb_free_idx = '0;
+    for (int i = 15; i >= 0; i--)
+    if (!wb_busy[i] && i < wb_capacity) begin
+      mm_wb_avail = 1'b1;
+      mm_wb_free_idx = 4'(i);
+    end
+  end
+
+  // history of the block and hold inputs
+  bit [7:0] block_hist[8];
+  bit hold_hist[8];
+
+  // source side
+  int req_credits[9];
+  int evict_credits[8];
+  req_t lane_q[9][$];
+  req_t evict_q[8][$];
+  int req_beat_src, evict_beat_src;
+  int req_beat, evict_beat;
+  int rr_req, rr_evict;
+
+  // queued grants from entries
+  logic [52:0] ms_gntn_expect[$];
+
+  task automatic send_request(int src, logic [3:0] opc, logic [41:0] line);
+    req_t r;
+    int   slot;
+    r = '{default: 0};
+    r.valid = 1'b1;
+    r.src = src;
+    r.opc = opc;
+    r.line = line;
+    r.sent = cycle;
+    r.arrive = -1;
+    for (int b = 0; b < 16; b++) r.data[b*32+:32] = rnd(32'hffffffff);
+    r.poison = {chance(5), chance(5)};
+    if (opc == YL2_OPC_WRITE_UNCACHED) begin
+      r.two_beats = chance(50);
+      r.offset = r.two_beats ? 6'd0 : (chance(50) ? 6'd32 : 6'd0);
+      r.mask = {rnd(32'hffffffff), rnd(32'hffffffff)};
+      if (!r.two_beats) r.mask = r.offset[5] ? {r.mask[63:32], 32'h0} : {32'h0, r.mask[31:0]};
+    end else if (opc == YL2_OPC_ATOMIC) begin
+      r.amo_op   = 4'(rnd(9));
+      r.amo_size = chance(50);
+      r.offset   = r.amo_size ? 6'(rnd(8) * 8) : 6'(rnd(16) * 4);
+    end else if (opc == YL2_OPC_EVICT_DIRTY) begin
+      r.mask = '1;
+    end
+    slot = -1;
+    for (int i = 0; i < MAX_OUT; i++)
+      if (!reqs[i].valid) begin
+        slot = i;
+        break;
+      end
+    if (slot < 0) begin
+      fail("request table full");
+      return;
+    end
+    reqs[slot] = r;
+    open_reqs++;
+    total_sent++;
+    if (src < 8) begin
+      if (opc == YL2_OPC_EVICT_CLEAN || opc == YL2_OPC_EVICT_DIRTY) begin
+        l1_evicting[src][int'(line[31:0])] = 1'b1;
+        l1_evict_dirty[src][int'(line[31:0])] = (opc == YL2_OPC_EVICT_DIRTY);
+        l1_state[src][int'(line[31:0])] = L1_I;
+        evict_q[src].push_back(r);
+        return;
+      end
+    end
+    lane_q[src].push_back(r);
+  endtask
+
+  // traffic generator
+  logic [41:0] pool[$];
+
+  task automatic make_pool(int sets, int lines_per_set, int first_set);
+    pool.delete();
+    for (int s = 0; s < sets; s++)
+      for (int t = 0; t < lines_per_set; t++)
+        pool.push_back(line_of(first_set + s, 100 + t * 7 + s));
+  endtask
+
+  function automatic bit source_busy(int src, logic [41:0] line);
+    return find_req(src, line) >= 0;
+  endfunction
+
+  task automatic random_request();
+    int src;
+    logic [41:0] line;
+    int st;
+    int pick;
+    logic [3:0] opc;
+    src  = rnd(9);
+    line = pool[rnd(pool.size())];
+    if (source_busy(src, line)) return;
+    if (src < 8 && l1_evicting[src].exists(int'(line[31:0])) && l1_evicting[src][int'(line[31:0])])
+      return;
+    pick = rnd(100);
+    if (src == 8) begin
+      opc = pick < 40 ? YL2_OPC_READ_UNCACHED : pick < 75 ? YL2_OPC_WRITE_UNCACHED : YL2_OPC_ATOMIC;
+    end else begin
+      st = l1_get(src, line);
+      case (st)
+        L1_I:
+        opc = pick < 40 ? YL2_OPC_READ_SHARED : pick < 65 ? YL2_OPC_READ_UNIQUE :
+              pick < 80 ? YL2_OPC_READ_UNCACHED : pick < 92 ? YL2_OPC_WRITE_UNCACHED : YL2_OPC_ATOMIC;
+        L1_S: opc = pick < 50 ? YL2_OPC_UPGRADE : YL2_OPC_EVICT_CLEAN;
+        L1_E: begin
+          if (pick < 50) begin
+            l1_state[src][int'(line[31:0])] = L1_M;
+            return;
+          end
+          opc = YL2_OPC_EVICT_CLEAN;
+        end
+        default: opc = YL2_OPC_EVICT_DIRTY;
+      endcase
+    end
+    send_request(src, opc, line);
+  endtask
+
+  // lane beat for a request
+  function automatic [61:0] req_hdr(req_t r);
+    logic [61:0] h;
+    logic [47:0] addr;
+    addr = {r.line, r.offset};
+    h = '0;
+    h[47:0] = addr;
+    h[51:48] = r.opc;
+    h[55:52] = r.amo_op;
+    h[56] = r.amo_size;
+    h[57] = r.two_beats;
+    h[61:58] = 4'(r.src);
+    return h;
+  endfunction
+
+  function automatic int beats_of(req_t r);
+    if (r.opc == YL2_OPC_EVICT_DIRTY) return 2;
+    if (r.opc == YL2_OPC_WRITE_UNCACHED && r.two_beats) return 2;
+    return 1;
+  endfunction
+
+  function automatic int beat_index(req_t r, int b);
+    if (beats_of(r) == 2) return b;
+    return r.offset[5];
+  endfunction
+
+  // grant checks
+  task automatic grant_seen(int dest, logic [41:0] line, logic [3:0] opc, logic [1:0] state,
+                            string path);
+    int i;
+    i = find_req(dest, line);
+    if (i < 0) begin
+      fail($sformatf("%s grant to %0d line %h with no request", path, dest, line));
+      return;
+    end
+    if (reqs[i].opc != opc)
+      fail($sformatf(
+           "%s grant to %0d line %h opcode %0d, request %0d", path, dest, line, opc, reqs[i].opc));
+    if (dest < 8) begin
+      case (reqs[i].opc)
+        YL2_OPC_READ_SHARED, YL2_OPC_READ_UNIQUE, YL2_OPC_UPGRADE:
+        l1_state[dest][int'(line[31:0])] = (state == YL2_STATE_S) ? L1_S : L1_E;
+        YL2_OPC_EVICT_CLEAN, YL2_OPC_EVICT_DIRTY: l1_evicting[dest][int'(line[31:0])] = 1'b0;
+        default: ;
+      endcase
+    end
+    reqs[i].valid = 1'b0;
+    open_reqs--;
+    total_granted++;
+  endtask
+
+  task automatic gntd_deliver(int dest);
+    gd_occ[dest]++;
+    gd_count[dest]++;
+    if (gd_occ[dest] > YL2_GNTD_SLOTS)
+      fail($sformatf("grant-with-data buffer of destination %0d overflows (%0d)", dest, gd_occ[dest]
+           ));
+  endtask
+
+  // an entry that the lookup in T3 at cycle t must have seen holds the line
+  function automatic bit line_busy(logic [41:0] line, int t3_cycle, output int idx);
+    idx = -1;
+    for (int i = 0; i < 32; i++)
+    if (e_valid[i] && e_alloc_cycle[i] < t3_cycle &&
+        (e_line[i] == line || (e_victim[i] && e_vline[i] == line))) begin
+      idx = i;
+      return 1'b1;
+    end
+    for (int i = 0; i < 32; i++)
+    if (rr_cycle[i] >= t3_cycle - 1 && (rr_line[i] == line || (rr_victim[i] && rr_vline[i] == line)))
+    begin
+      idx = i;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // victim rule check, with the retired-last-cycle ways optionally counted as reserved
+  function automatic bit victim_ok(int s, int src, int way, bit count_retired, output string why);
+    bit [15:0] allowed, reserved, cand, inv, free_lines, held;
+    int cls;
+    logic [15:0] mask;
+    int best;
+    allowed = '1;
+    cls = int'(cfg_class_of_src[src*2+:2]);
+    mask = cfg_way_mask[cls*16+:16];
+    if (mask != 0) allowed = mask;
+    reserved = '0;
+    for (int i = 0; i < 32; i++)
+    if (e_valid[i] && e_set[i] == s && reserves_way(i)) reserved[e_way[i]] = 1'b1;
+    if (count_retired)
+      for (int i = 0; i < 32; i++)
+      if (rr_cycle[i] == cycle - 1 && rr_set[i] == s && rr_reserve[i]) reserved[rr_way[i]] = 1'b1;
+    cand = allowed & ~reserved;
+    inv = '0;
+    free_lines = '0;
+    held = '0;
+    for (int w = 0; w < 16; w++)
+    if (cand[w]) begin
+      if (!ref_valid[s][w]) inv[w] = 1'b1;
+      else if (ref_dir[s][w][10:3] == 0 && !ref_dir[s][w][14]) free_lines[w] = 1'b1;
+      else held[w] = 1'b1;
+    end
+    why = "";
+    if (cand == 0) begin
+      why = "allocation with every allowed way reserved";
+      return 1'b0;
+    end
+    if (inv != 0) begin
+      if (!inv[way]) why = $sformatf("way %0d chosen while invalid ways %h are free", way, inv);
+      return inv[way];
+    end
+    if (free_lines != 0) begin
+      if (!free_lines[way]) begin
+        why = $sformatf("way %0d chosen while unheld lines %h exist", way, free_lines);
+        return 1'b0;
+      end
+    end else if (!held[way]) begin
+      why = $sformatf("way %0d not a candidate", way);
+      return 1'b0;
+    end
+    best = 0;
+    for (int w = 0; w < 16; w++)
+    if ((free_lines != 0 ? free_lines[w] : held[w]) && rrpv_min(ref_rrpv[s][w]) > best)
+      best = rrpv_min(ref_rrpv[s][w]);
+    if (rrpv_max(ref_rrpv[s][way]) < best) begin
+      why = $sformatf("way %0d rrpv %b below the oldest candidate (%0d)", way, ref_rrpv[s][way],
+                      best);
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // T4 checks wait one cycle behind the T3 decision
+  bit pend_wbread;
+  int pend_wb_set, pend_wb_way, pend_wb_idx;
+  int t3_events, t4_grants;
+
+  // coverage
+  int cov_hazard;
+  int cov_line_gap [4];
+  int cov_set_gap  [4];
+  int cov_compared;
+  int cov_blocked;
+  int shared_dirty_wait, shared_dirty_nowait;
+  int line_arrive[logic  [41:0]];
+  int set_arrive [SETS];
+
+  task automatic note_arrival(logic [41:0] line);
+    int g;
+    if (line_arrive.exists(line)) begin
+      g = cycle - line_arrive[line];
+      if (g >= 1 && g <= 3) cov_line_gap[g]++;
+    end
+    g = cycle - set_arrive[set_of(line)];
+    if (g >= 1 && g <= 3) cov_set_gap[g]++;
+    line_arrive[line] = cycle;
+    set_arrive[set_of(line)] = cycle;
+  endtask
+
+  task automatic check_block(int src, int back, string what);
+    if (src < 8 && block_hist[back][src] && block_hist[back+1][src])
+      fail($sformatf("%s of source %0d chosen at T0 while sn_block_src held it", what, src));
+  endtask
+
+  // T4 grants and data requests
+  task automatic observe_t4();
+    logic [52:0] hdr;
+    int dest, i, busy_idx, s, w;
+    logic [41:0] line;
+    expect_t x;
+    bit dreq_used;
+    dreq_used = 1'b0;
+
+    if (pend_wbread) begin
+      if (!(tp_dreq_valid_t4 && tp_dreq_op_t4 == 2'd1 && int'(tp_dreq_set_t4) == pend_wb_set &&
+            int'(tp_dreq_way_t4) == pend_wb_way && int'(tp_dreq_wb_idx_t4) == pend_wb_idx))
+        fail($sformatf(
+             "victim read of set %0d way %0d into writeback entry %0d missing at T4",
+             pend_wb_set,
+             pend_wb_way,
+             pend_wb_idx
+             ));
+      else begin
+        dreq_used = 1'b1;
+        wb_got_array[pend_wb_idx] = 1'b1;
+      end
+      pend_wbread = 1'b0;
+    end else if (tp_dreq_valid_t4 && tp_dreq_op_t4 == 2'd1) begin
+      fail("victim read without a dirty victim");
+    end
+
+    if (!tp_gnt_issue_valid_t4) begin
+      if (tp_dreq_valid_t4 && !dreq_used)
+        fail($sformatf("data request op %0d without a T4 grant", tp_dreq_op_t4));
+      return;
+    end
+    t4_grants++;
+    dest = int'(tp_gnt_issue_dest_t4);
+    if (tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3)) begin
+      hdr = tp_dreq_gnt_hdr_t4;
+    end else if (bk_gntn_valid) begin
+      hdr = bk_gntn_hdr;
+    end else begin
+      fail($sformatf("T4 grant to %0d without a header on either lane", dest));
+      return;
+    end
+    line = hdr[41:0];
+    if (int'(hdr[52:49]) != dest)
+      fail($sformatf("T4 grant destination %0d, issue count %0d", hdr[52:49], dest));
+    i = find_req(dest, line);
+    if (i < 0) begin
+      fail($sformatf("T4 grant to %0d line %h with no request", dest, line));
+      return;
+    end
+    check_block(dest, 4, "request granted at T4");
+    if (line_busy(line, cycle - 1, busy_idx))
+      fail($sformatf("hit on line %h while entry %0d holds it", line, busy_idx));
+    x = classify(dest, reqs[i].opc, line);
+    if (x.outcome != OUT_HIT)
+      fail($sformatf(
+           "line %h src %0d opc %0d hit at T4, expected outcome %0d",
+           line,
+           dest,
+           reqs[i].opc,
+           x.outcome
+           ));
+    if (hdr[47:46] != x.gstate || (tp_dreq_valid_t4 && tp_dreq_op_t4 != 2'd2) != x.gdata || hdr[48])
+      fail($sformatf(
+           "line %h src %0d opc %0d granted state %0d data %0d error %0d, expected %0d %0d",
+           line,
+           dest,
+           reqs[i].opc,
+           hdr[47:46],
+           tp_dreq_valid_t4 && tp_dreq_op_t4 != 2,
+           hdr[48],
+           x.gstate,
+           x.gdata
+           ));
+    s = set_of(line);
+    w = find_way(line);
+    if (x.gdata) begin
+      if (!(tp_dreq_valid_t4 && int'(tp_dreq_set_t4) == s && int'(tp_dreq_way_t4) == w))
+        fail($sformatf(
+             "grant read of line %h at set %0d way %0d, expected way %0d",
+             line,
+             tp_dreq_set_t4,
+             tp_dreq_way_t4,
+             w
+             ));
+      if (x.amo && !(tp_dreq_op_t4 == 2'd3 && tp_dreq_amo_op_t4 == reqs[i].amo_op &&
+                     tp_dreq_amo_size_t4 == reqs[i].amo_size &&
+                     tp_dreq_amo_offset_t4 == reqs[i].offset))
+        fail($sformatf("atomic on line %h request fields differ", line));
+      if (!x.amo && tp_dreq_op_t4 != 2'd0)
+        fail($sformatf("grant read of line %h with op %0d", line, tp_dreq_op_t4));
+      gntd_deliver(dest);
+    end
+    if (x.write) begin
+      if (!(tp_dreq_valid_t4 && tp_dreq_op_t4 == 2'd2 && int'(tp_dreq_set_t4) == s &&
+            int'(tp_dreq_way_t4) == w))
+        fail($sformatf("write of line %h missing at T4", line));
+      else if (tp_dreq_mask_t4 != reqs[i].mask)
+        fail($sformatf("write mask of line %h %h, sent %h", line, tp_dreq_mask_t4, reqs[i].mask));
+      else if ((reqs[i].mask[31:0] != 0 && tp_dreq_poison_t4[0] != reqs[i].poison[0]) ||
+               (reqs[i].mask[63:32] != 0 && tp_dreq_poison_t4[1] != reqs[i].poison[1]))
+        fail($sformatf(
+             "write poison of line %h %b, sent %b", line, tp_dreq_poison_t4, reqs[i].poison));
+      else
+        for (int b = 0; b < 64; b++)
+        if (reqs[i].mask[b] && tp_dreq_data_t4[b*8+:8] != reqs[i].data[b*8+:8]) begin
+          fail($sformatf("write data of line %h byte %0d differs", line, b));
+          break;
+        end
+    end else if (!x.gdata && tp_dreq_valid_t4 && !dreq_used) begin
+      fail($sformatf("unexpected data request op %0d with the grant of line %h", tp_dreq_op_t4, line
+           ));
+    end
+    if (w >= 0) begin
+      ref_dir[s][w]  = {x.newdir[14:2], 2'b00};
+      ref_rrpv[s][w] = x.newrrpv;
+    end
+    grant_seen(dest, line, hdr[45:42], hdr[47:46], "T4");
+  endtask
+
+  // T3 allocations and merges
+  task automatic observe_t3();
+    expect_t x;
+    int src, i, busy_idx, s, w, idx;
+    logic [41:0] line;
+    string why, why2;
+    int maxv, dlo, dhi;
+
+    if (tp_merge_valid_t3) begin
+      t3_events++;
+      idx = int'(tp_merge_idx_t3);
+      if (tp_alloc_valid_t3) fail("merge and allocation in one cycle");
+      if (idx >= 32 || !e_valid[idx]) fail($sformatf("merge into idle entry %0d", idx));
+      else if (!(merge_ok_prev[idx] || (e_kind[idx] == 0 && e_alloc_cycle[idx] == cycle - 1)) || e_merges[idx] >= 4)
+        fail($sformatf(
+             "merge into entry %0d kind %0d phase %0d merges %0d",
+             idx,
+             e_kind[idx],
+             e_phase[idx],
+             e_merges[idx]
+             ));
+      else e_merges[idx]++;
+      merges_seen++;
+    end
+
+    if (!tp_alloc_valid_t3) return;
+    t3_events++;
+    src = int'(tp_alloc_src_t3);
+    line = tp_alloc_line_t3;
+    s = set_of(line);
+    i = find_req(src, line);
+    if (i < 0) begin
+      fail($sformatf("allocation for src %0d line %h with no request", src, line));
+      return;
+    end
+    check_block(src, 3, "request allocated at T3");
+    if (tp_alloc_opcode_t3 != reqs[i].opc)
+      fail($sformatf("allocation opcode %0d, request %0d", tp_alloc_opcode_t3, reqs[i].opc));
+    if (int'(tp_alloc_set_t3) != s)
+      fail($sformatf("allocation set %0d for line %h", tp_alloc_set_t3, line));
+    if (line_busy(line, cycle, busy_idx))
+      fail($sformatf("second allocation for line %h while entry %0d holds it", line, busy_idx));
+    if (int'(ms_alloc_idx) >= max_entries) begin
+      fail("allocation with no free entry");
+      return;
+    end
+    x = classify(src, reqs[i].opc, line);
+    case (x.outcome)
+      OUT_TXN:
+      if (tp_alloc_kind_t3 != 2'd2)
+        fail($sformatf(
+             "line %h opc %0d kind %0d, expected hit transaction",
+             line,
+             reqs[i].opc,
+             tp_alloc_kind_t3
+             ));
+      OUT_ALLOC:
+      if (tp_alloc_kind_t3 != 2'd0)
+        fail($sformatf(
+             "line %h opc %0d kind %0d, expected allocating miss",
+             line,
+             reqs[i].opc,
+             tp_alloc_kind_t3
+             ));
+      OUT_NONALLOC:
+      if (tp_alloc_kind_t3 != 2'd1)
+        fail($sformatf(
+             "line %h opc %0d kind %0d, expected non-allocating miss",
+             line,
+             reqs[i].opc,
+             tp_alloc_kind_t3
+             ));
+      default:
+      fail($sformatf(
+           "line %h src %0d opc %0d allocated kind %0d, expected a hit",
+           line,
+           src,
+           reqs[i].opc,
+           tp_alloc_kind_t3
+           ));
+    endcase
+    if (tp_alloc_gnt_t3 != x.gnt || (x.gnt && (tp_alloc_gnt_state_t3 != x.gstate || tp_alloc_gnt_data_t3 != x.gdata)))
+      fail($sformatf(
+           "line %h src %0d opc %0d entry grant %0d state %0d data %0d, expected %0d %0d %0d",
+           line,
+           src,
+           reqs[i].opc,
+           tp_alloc_gnt_t3,
+           tp_alloc_gnt_state_t3,
+           tp_alloc_gnt_data_t3,
+           x.gnt,
+           x.gstate,
+           x.gdata
+           ));
+    if (tp_alloc_credit_t3 != (x.gnt && x.outcome != OUT_ALLOC))
+      fail($sformatf(
+           "line %h opc %0d kind %0d entry credit %0d",
+           line,
+           reqs[i].opc,
+           tp_alloc_kind_t3,
+           tp_alloc_credit_t3
+           ));
+    if (x.outcome == OUT_TXN) begin
+      w = find_way(line);
+      if (tp_alloc_snp_targets_t3 != x.targets || tp_alloc_snp_opcode_t3 != x.snp_opc)
+        fail($sformatf(
+             "line %h opc %0d snoops %h op %0d, expected %h op %0d",
+             line,
+             reqs[i].opc,
+             tp_alloc_snp_targets_t3,
+             tp_alloc_snp_opcode_t3,
+             x.targets,
+             x.snp_opc
+             ));
+      if (int'(tp_alloc_way_t3) != w)
+        fail($sformatf("hit transaction way %0d, line in way %0d", tp_alloc_way_t3, w));
+      if (!dir_same(tp_alloc_dir_t3, ref_dir[s][w]))
+        fail($sformatf(
+             "line %h directory word %h, expected %h", line, tp_alloc_dir_t3, ref_dir[s][w]));
+      if (tp_alloc_victim_t3 || tp_alloc_wb_t3 || tp_wb_alloc_t3)
+        fail("hit transaction with a victim");
+    end
+    if (x.outcome == OUT_ALLOC) begin
+      w = int'(tp_alloc_way_t3);
+      if (!victim_ok(s, src, w, 1'b0, why) && !victim_ok(s, src, w, 1'b1, why2))
+        fail($sformatf("line %h victim: %s", line, why));
+      if (tp_alloc_victim_t3 != ref_valid[s][w])
+        fail($sformatf(
+             "victim flag %0d for way %0d valid %0d", tp_alloc_victim_t3, w, ref_valid[s][w]));
+      if (ref_valid[s][w]) begin
+        if (tp_alloc_victim_line_t3 != ref_line[s][w])
+          fail($sformatf(
+               "victim line %h, way %0d holds %h", tp_alloc_victim_line_t3, w, ref_line[s][w]));
+        if (!dir_same(tp_alloc_victim_dir_t3, ref_dir[s][w]))
+          fail($sformatf("victim directory %h, expected %h", tp_alloc_victim_dir_t3, ref_dir[s][w]
+               ));
+      end
+      begin
+        bit need_wb;
+        bit dirty, ownerv;
+        dirty   = ref_valid[s][w] && ref_dir[s][w][2];
+        ownerv  = ref_valid[s][w] && ref_dir[s][w][14];
+        need_wb = dirty || ownerv;
+        if (tp_alloc_wb_t3 != need_wb || tp_wb_alloc_t3 != need_wb)
+          fail($sformatf(
+               "victim of way %0d dirty %0d owner %0d, writeback reserved %0d/%0d",
+               w,
+               dirty,
+               ownerv,
+               tp_alloc_wb_t3,
+               tp_wb_alloc_t3
+               ));
+        if (need_wb && tp_wb_alloc_t3) begin
+          if (!mm_wb_avail) fail("writeback entry reserved while none is free");
+          if (tp_alloc_wb_idx_t3 != mm_wb_free_idx)
+            fail($sformatf(
+                 "writeback index %0d, free one is %0d", tp_alloc_wb_idx_t3, mm_wb_free_idx));
+          if (tp_wb_line_t3 != ref_line[s][w]) fail("writeback line is not the victim");
+          if (tp_wb_array_t3 != dirty)
+            fail($sformatf("writeback array copy %0d, dirty %0d", tp_wb_array_t3, dirty));
+          if (ownerv && !tp_wb_wait_t3) fail("owned victim writeback does not wait for a release");
+          if (ref_dir[s][w][10:3] == 0 && tp_wb_wait_t3)
+            fail("unheld victim writeback waits for a release");
+          if (!ownerv && ref_dir[s][w][10:3] != 0) begin
+            if (tp_wb_wait_t3) shared_dirty_wait++;
+            else shared_dirty_nowait++;
+          end
+          wb_busy[mm_wb_free_idx] = 1'b1;
+          wb_array[mm_wb_free_idx] = tp_wb_array_t3;
+          wb_got_array[mm_wb_free_idx] = 1'b0;
+          wb_released[mm_wb_free_idx] = !tp_wb_wait_t3;
+          wb_timer[mm_wb_free_idx] = 3 + rnd(20);
+          if (dirty) begin
+            pend_wbread = 1'b1;
+            pend_wb_set = s;
+            pend_wb_way = w;
+            pend_wb_idx = int'(mm_wb_free_idx);
+          end
+        end
+      end
+
+      // set aging. The distance is kept as a range because the rule does not fix which
+      // lines set it, nor whether an invalid victim ages the set.
+      maxv = 0;
+      for (int v = 0; v < 16; v++)
+      if (ref_valid[s][v] && rrpv_max(ref_rrpv[s][v]) > maxv) maxv = rrpv_max(ref_rrpv[s][v]);
+      dlo = ref_valid[s][w] ? 3 - maxv : 0;
+      dhi = ref_valid[s][w] ? 3 - rrpv_min(ref_rrpv[s][w]) : 3;
+      for (int v = 0; v < 16; v++)
+      if (ref_valid[s][v]) ref_rrpv[s][v] = rrpv_shift(ref_rrpv[s][v], dlo, dhi);
+      last_age_cycle[s] = cycle;
+      last_age_dmax[s]  = dhi;
+    end else if (x.outcome == OUT_NONALLOC) begin
+      if (tp_alloc_victim_t3 || tp_alloc_wb_t3 || tp_wb_alloc_t3)
+        fail("non-allocating miss with a victim");
+    end
+
+    // entry model
+    idx = int'(ms_alloc_idx);
+    e_valid[idx] = 1'b1;
+    e_kind[idx] = int'(tp_alloc_kind_t3);
+    e_line[idx] = line;
+    e_set[idx] = s;
+    e_way[idx] = int'(tp_alloc_way_t3);
+    e_src[idx] = src;
+    e_opc[idx] = reqs[i].opc;
+    e_gnt[idx] = tp_alloc_gnt_t3;
+    e_gstate[idx] = tp_alloc_gnt_state_t3;
+    e_gdata[idx] = tp_alloc_gnt_data_t3;
+    e_credit[idx] = tp_alloc_credit_t3;
+    e_dir[idx] = tp_alloc_dir_t3;
+    e_targets[idx] = tp_alloc_snp_targets_t3;
+    e_snp_opc[idx] = tp_alloc_snp_opcode_t3;
+    e_victim[idx] = tp_alloc_victim_t3;
+    e_vline[idx] = tp_alloc_victim_line_t3;
+    e_vdir[idx] = tp_alloc_victim_dir_t3;
+    e_wb[idx] = tp_alloc_wb_t3;
+    e_wb_idx[idx] = int'(tp_alloc_wb_idx_t3);
+    e_merges[idx] = 0;
+    e_phase[idx] = PH_WAIT;
+    e_timer[idx] = fill_min + rnd(fill_max - fill_min + 1);
+    e_alloc_cycle[idx] = cycle;
+    e_granted[idx] = 1'b0;
+    e_gntn_sent[idx] = 1'b0;
+    entries_used++;
+    allocs++;
+  endtask
+
+  // entry resolves its snoops and memory read
+  task automatic entry_resolve(int i);
+    bit [1:0] r;
+    bit data;
+    logic [7:0] kept;
+    logic [14:0] d;
+    int rb;
+    data = 1'b0;
+    kept = '0;
+    for (int c = 0; c < 8; c++)
+      if (e_targets[i][c]) begin
+        r = l1_snoop(c, e_line[i], e_snp_opc[i]);
+        data |= r[1];
+        kept[c] = r[0];
+      end
+    if (e_victim[i])
+      for (int c = 0; c < 8; c++) if (e_vdir[i][3+c]) void'(l1_snoop(c, e_vline[i], 1'b0));
+    if (e_wb[i]) wb_released[e_wb_idx[i]] = 1'b1;
+    rb = e_src[i];
+    d  = e_dir[i];
+    case (e_kind[i])
+      0: begin
+        if (e_gnt[i]) e_newdir[i] = dir_word(1'b0, 8'(1 << rb), 1'b1, rb, 2);
+        else e_newdir[i] = dir_word(1'b0, 8'h00, 1'b0, 0, 2);
+        e_cmp_tag[i] = 1'b1;
+      end
+      2: begin
+        e_cmp_tag[i] = 1'b0;
+        case (e_opc[i])
+          YL2_OPC_READ_SHARED: e_newdir[i] = dir_word(d[2] | data, 8'(1 << rb) | kept, 1'b0, 0, 0);
+          YL2_OPC_READ_UNCACHED: e_newdir[i] = dir_word(d[2] | data, kept, 1'b0, 0, 0);
+          YL2_OPC_READ_UNIQUE, YL2_OPC_UPGRADE:
+          e_newdir[i] = dir_word(d[2] | data, 8'(1 << rb), 1'b1, rb, 0);
+          default: e_newdir[i] = dir_word(d[2] | data, 8'h00, 1'b0, 0, 0);
+        endcase
+      end
+      default: ;
+    endcase
+    e_phase[i] = e_gnt[i] ? PH_GRANT : (e_kind[i] == 1 ? PH_RETIRE : PH_CMP);
+  endtask
+
+  function automatic [52:0] gnt_hdr(int i);
+    return {4'(e_src[i]), 1'b0, e_gstate[i], e_opc[i], e_line[i]};
+  endfunction
+
+  // completion reached the array
+  task automatic completion_done(int i);
+    int s, w;
+    s = e_set[i];
+    w = e_way[i];
+    if (e_cmp_tag[i]) begin
+      ref_valid[s][w] = 1'b1;
+      ref_line[s][w]  = e_line[i];
+    end
+    ref_dir[s][w]  = {e_newdir[i][14:2], 2'b00};
+    ref_rrpv[s][w] = 4'(1 << e_newdir[i][1:0]);
+    if (cycle - last_age_cycle[s] <= 1) cov_hazard++;
+    if (cycle - last_age_cycle[s] <= 3)
+      ref_rrpv[s][w] = ref_rrpv[s][w] | rrpv_shift(ref_rrpv[s][w], 0, last_age_dmax[s]);
+  endtask
+
+  // entry, memory and destination models, one step per cycle
+  int cmp_busy_idx;
+  int sync_wait[32];
+
+  task automatic step_models();
+    int pick;
+
+    // entry retire pulse ends
+    if (ms_retire_valid) begin
+      int i;
+      i = int'(ms_retire_idx);
+      rr_cycle[i] = cycle;
+      rr_line[i] = e_line[i];
+      rr_vline[i] = e_vline[i];
+      rr_victim[i] = e_victim[i];
+      rr_set[i] = e_set[i];
+      rr_way[i] = e_way[i];
+      rr_reserve[i] = reserves_way(i);
+      e_valid[i] = 1'b0;
+      entries_used--;
+      retires++;
+    end
+    ms_retire_valid <= 1'b0;
+
+    // grant credit take
+    if (ms_gntd_take && !count_take) begin
+      e_granted[take_idx] = 1'b1;
+      gntd_deliver(e_src[take_idx]);
+      grant_seen(e_src[take_idx], e_line[take_idx], e_opc[take_idx], e_gstate[take_idx], "entry");
+      e_phase[take_idx] = (e_kind[take_idx] == 1) ? PH_RETIRE : PH_CMP;
+      take_valid = 1'b0;
+    end
+
+    // dataless grant
+    if (ms_gntn_valid && tp_gntn_ready) begin
+      for (int k = 0; k < 32; k++)
+      if (e_valid[k] && e_gntn_sent[k]) begin
+        e_phase[k] = PH_CMP;
+        e_granted[k] = 1'b1;
+        e_gntn_sent[k] = 1'b0;
+      end
+      ms_gntn_valid <= 1'b0;
+    end
+
+    // completion handshake and done
+    if (ms_cmp_valid && tp_cmp_ready) begin
+      e_phase[cmp_busy_idx] = PH_DONE;
+      ms_cmp_valid <= 1'b0;
+      cmp_busy_idx = -1;
+    end
+    if (tp_cmp_done_valid) begin
+      int i;
+      i = int'(tp_cmp_done_idx);
+      if (i >= 32 || !e_valid[i] || e_phase[i] != PH_DONE)
+        fail($sformatf("completion done for entry %0d not waiting for it", i));
+      else begin
+        completion_done(i);
+        e_phase[i] = PH_RETIRE;
+      end
+    end
+
+    // timers and grants
+    for (int i = 0; i < 32; i++) begin
+      if (!e_valid[i]) continue;
+      if (e_phase[i] == PH_WAIT) begin
+        if (e_timer[i] > 0) e_timer[i]--;
+        else entry_resolve(i);
+      end
+    end
+    for (int i = 0; i < 32; i++) begin
+      if (!(e_valid[i] && e_phase[i] == PH_GRANT)) continue;
+      if (e_gdata[i] && e_credit[i]) begin
+        e_granted[i] = 1'b1;
+        gntd_deliver(e_src[i]);
+        grant_seen(e_src[i], e_line[i], e_opc[i], e_gstate[i], "entry");
+        e_phase[i] = (e_kind[i] == 1) ? PH_RETIRE : PH_CMP;
+      end
+    end
+    if (!take_valid) begin
+      pick = rnd(32);
+      for (int k = 0; k < 32; k++) begin
+        int i;
+        i = (pick + k) % 32;
+        if (e_valid[i] && e_phase[i] == PH_GRANT && e_gdata[i] && !e_credit[i]) begin
+          take_valid = 1'b1;
+          take_idx   = i;
+          break;
+        end
+      end
+    end
+    if (!ms_gntn_valid || tp_gntn_ready) begin
+      for (int i = 0; i < 32; i++)
+      if (e_valid[i] && e_phase[i] == PH_GRANT && !e_gdata[i] && !e_gntn_sent[i]) begin
+        if (!e_credit[i]) fail($sformatf("entry %0d has a dataless grant and no credit", i));
+        e_gntn_sent[i] = 1'b1;
+        ms_gntn_valid <= 1'b1;
+        ms_gntn_hdr   <= gnt_hdr(i);
+        break;
+      end
+    end
+
+    // completion requests
+    if (cmp_busy_idx < 0 && !(ms_cmp_valid && !tp_cmp_ready)) begin
+      pick = rnd(32);
+      for (int k = 0; k < 32; k++) begin
+        int i;
+        i = (pick + k) % 32;
+        if (!(e_valid[i] && e_phase[i] == PH_CMP)) continue;
+        if (cmp_sync && sync_wait[i] < 40 && tp_cam_set_t2 != SW'(e_set[i])) begin
+          sync_wait[i]++;
+          continue;
+        end
+        sync_wait[i] = 0;
+        cmp_busy_idx = i;
+        ms_cmp_valid <= 1'b1;
+        ms_cmp_idx <= 6'(i);
+        ms_cmp_set <= SW'(e_set[i]);
+        ms_cmp_way <= 4'(e_way[i]);
+        ms_cmp_tag_we <= e_cmp_tag[i];
+        ms_cmp_tag_valid <= 1'b1;
+        ms_cmp_line <= e_line[i];
+        ms_cmp_dir <= e_newdir[i];
+        break;
+      end
+    end
+
+    // retire, one per cycle
+    pick = rnd(32);
+    for (int k = 0; k < 32; k++) begin
+      int i;
+      i = (pick + k) % 32;
+      if (e_valid[i] && e_phase[i] == PH_RETIRE) begin
+        if (e_gnt[i] && !e_granted[i]) fail($sformatf("entry %0d retiring before its grant", i));
+        e_phase[i] = PH_RETIRING;
+        ms_retire_valid <= 1'b1;
+        ms_retire_idx   <= 6'(i);
+        ms_retire_set   <= SW'(e_set[i]);
+        break;
+      end
+    end
+
+    // writeback entries
+    mm_wb_freed <= wb_kick;
+    wb_kick = 1'b0;
+    for (int k = 0; k < 16; k++) begin
+      if (!wb_busy[k] || !wb_released[k]) continue;
+      if (wb_timer[k] > 0) begin
+        wb_timer[k]--;
+        continue;
+      end
+      if (wb_array[k] && !wb_got_array[k]) continue;
+      wb_busy[k] = 1'b0;
+      mm_wb_freed <= 1'b1;
+      break;
+    end
+
+    // destination buffers drain
+    for (int d = 0; d < 9; d++) begin
+      xb_gntd_credit[d] <= 1'b0;
+      xb_gntn_credit[d] <= 1'b0;
+      if (!dest_stall[d] && gd_occ[d] > 0 && chance(credit_free_percent)) begin
+        gd_occ[d]--;
+        xb_gntd_credit[d] <= 1'b1;
+      end
+      if (!dest_stall[d] && gn_occ[d] > 0 && chance(credit_free_percent)) begin
+        gn_occ[d]--;
+        xb_gntn_credit[d] <= 1'b1;
+      end
+    end
+  endtask
+
+  // dataless lane
+  task automatic observe_gntn(bit t4_dataless);
+    int d;
+    if (ms_gntn_valid && tp_gntn_ready) ms_gntn_expect.push_back(ms_gntn_hdr);
+    if (!bk_gntn_valid) return;
+    d = int'(bk_gntn_hdr[52:49]);
+    gn_occ[d]++;
+    if (gn_occ[d] > YL2_GNTN_SLOTS)
+      fail($sformatf("grant-without-data buffer of destination %0d overflows", d));
+    if (t4_dataless) return;
+    if (ms_gntn_expect.size() == 0 || ms_gntn_expect[0] != bk_gntn_hdr) begin
+      fail($sformatf("dataless grant %h neither from T4 nor from an entry", bk_gntn_hdr));
+      return;
+    end
+    void'(ms_gntn_expect.pop_front());
+    grant_seen(d, bk_gntn_hdr[41:0], bk_gntn_hdr[45:42], bk_gntn_hdr[47:46], "entry");
+  endtask
+
+  // lanes
+  task automatic drive_lanes();
+    xb_req_valid   <= 1'b0;
+    xb_evict_valid <= 1'b0;
+    if (!dir_init_done) return;
+
+    if (req_beat_src < 0) begin
+      for (int k = 0; k < 9; k++) begin
+        int s;
+        s = (rr_req + k) % 9;
+        if (lane_q[s].size() > 0 && req_credits[s] > 0) begin
+          req_beat_src = s;
+          req_beat = 0;
+          req_credits[s]--;
+          rr_req = s + 1;
+          break;
+        end
+      end
+    end
+    if (req_beat_src >= 0) begin
+      req_t r;
+      int   bi;
+      r  = lane_q[req_beat_src][0];
+      bi = beat_index(r, req_beat);
+      xb_req_valid <= 1'b1;
+      xb_req_hdr <= req_hdr(r);
+      xb_req_data <= r.data[bi*256+:256];
+      xb_req_mask <= r.mask[bi*32+:32];
+      xb_req_poison <= r.poison[bi];
+      xb_req_last <= (req_beat == beats_of(r) - 1);
+      req_beat++;
+      if (req_beat == beats_of(r)) note_arrival(r.line);
+      if (req_beat == beats_of(r)) begin
+        void'(lane_q[req_beat_src].pop_front());
+        req_beat_src = -1;
+      end
+    end
+
+    if (evict_beat_src < 0) begin
+      for (int k = 0; k < 8; k++) begin
+        int s;
+        s = (rr_evict + k) % 8;
+        if (evict_q[s].size() > 0 && evict_credits[s] > 0) begin
+          evict_beat_src = s;
+          evict_beat = 0;
+          evict_credits[s]--;
+          rr_evict = s + 1;
+          break;
+        end
+      end
+    end
+    if (evict_beat_src >= 0) begin
+      req_t r;
+      r = evict_q[evict_beat_src][0];
+      xb_evict_valid <= 1'b1;
+      xb_evict_hdr <= req_hdr(r);
+      xb_evict_data <= r.data[evict_beat*256+:256];
+      xb_evict_poison <= r.poison[evict_beat];
+      xb_evict_last <= (evict_beat == beats_of(r) - 1);
+      evict_beat++;
+      if (evict_beat == beats_of(r)) note_arrival(r.line);
+      if (evict_beat == beats_of(r)) begin
+        void'(evict_q[evict_beat_src].pop_front());
+        evict_beat_src = -1;
+      end
+    end
+  endtask
+
+  // main clocked model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit t4_dataless;
+      cycle++;
+      for (int k = 7; k > 0; k--) begin
+        block_hist[k] = block_hist[k-1];
+        hold_hist[k]  = hold_hist[k-1];
+      end
+      block_hist[0] = sn_block_src;
+      if (sn_block_src != 0) cov_blocked++;
+      merge_ok_prev = merge_ok_now;
+      for (int i = 0; i < 32; i++)
+      merge_ok_now[i] = e_valid[i] && e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
+      hold_hist[0] = dt_hold;
+
+      for (int s = 0; s < 9; s++) if (bk_req_credit[s]) req_credits[s]++;
+      for (int c = 0; c < 8; c++) if (bk_evict_credit[c]) evict_credits[c]++;
+      for (int s = 0; s < 9; s++)
+      if (req_credits[s] > YL2_REQ_SLOTS)
+        fail($sformatf("source %0d has %0d request credits", s, req_credits[s]));
+      for (int c = 0; c < 8; c++)
+      if (evict_credits[c] > YL2_EVICT_SLOTS)
+        fail($sformatf("core %0d has %0d eviction credits", c, evict_credits[c]));
+      if (tp_dir_ren_t0 && hold_hist[0] && hold_hist[1]) fail("lookup issued at T0 under dt_hold");
+      if (tp_err_valid)
+        fail($sformatf("error event kind %0d without an injected error", tp_err_kind));
+
+      t4_dataless = tp_gnt_issue_valid_t4 && !(tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3));
+      observe_t4();
+      observe_gntn(t4_dataless);
+      observe_t3();
+      step_models();
+      drive_lanes();
+
+      if (generate_on && chance(gen_percent) && open_reqs < 200) random_request();
+      dt_hold <= chance(hold_percent);
+      if (chance(3)) sn_block_src <= chance(block_percent) ? 8'(1 << rnd(8)) : 8'h00;
+
+      for (int i = 0; i < MAX_OUT; i++)
+      if (reqs[i].valid && cycle - reqs[i].sent > 6000 && dest_stall == 0) begin
+        fail($sformatf(
+             "request src %0d opc %0d line %h sent at %0d never granted",
+             reqs[i].src,
+             reqs[i].opc,
+             reqs[i].line,
+             reqs[i].sent
+             ));
+        reqs[i].valid = 1'b0;
+        open_reqs--;
+      end
+    end
+  end
+
+  // back door compare of the arrays with the reference
+  task automatic compare_arrays();
+    logic [16*TAG_CODE_W-1:0] tag_row;
+    logic [16*STATE_CODE_W-1:0] state_row;
+    logic [TAG_CODE_W-1:0] tcode;
+    logic [STATE_CODE_W-1:0] scode;
+    int bad;
+    bad = 0;
+    for (int s = 0; s < SETS; s++) begin
+      tag_row   = u_dir.u_tag_ram.mem[s];
+      state_row = u_dir.u_state_ram.mem[s];
+      for (int w = 0; w < 16; w++) begin
+        tcode = tag_row[w*TAG_CODE_W+:TAG_CODE_W];
+        scode = state_row[w*STATE_CODE_W+:STATE_CODE_W];
+        if (tcode[TAG_W] != ref_valid[s][w]) begin
+          bad++;
+          if (bad < 6)
+            fail(
+                $sformatf(
+                "array set %0d way %0d valid %0d, expected %0d", s, w, tcode[TAG_W], ref_valid[s][w]
+                ));
+          continue;
+        end
+        if (!ref_valid[s][w]) continue;
+        cov_compared++;
+        if (tcode[TAG_W-1:0] != ref_line[s][w][41:SW+2]) begin
+          bad++;
+          if (bad < 6)
+            fail($sformatf(
+                 "array set %0d way %0d tag %h, expected line %h",
+                 s,
+                 w,
+                 tcode[TAG_W-1:0],
+                 ref_line[s][w]
+                 ));
+        end
+        if (!dir_same(scode[14:0], ref_dir[s][w]) || !ref_rrpv[s][w][scode[1:0]]) begin
+          bad++;
+          if (bad < 6)
+            fail($sformatf(
+                 "array set %0d way %0d line %h state %h, expected %h rrpv in %b",
+                 s,
+                 w,
+                 ref_line[s][w],
+                 scode[14:0],
+                 ref_dir[s][w],
+                 ref_rrpv[s][w]
+                 ));
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(int limit);
+    int start;
+    start = cycle;
+    while ((open_reqs > 0 || entries_used > 0 || ms_gntn_expect.size() > 0) && cycle - start < limit)
+      wait_cycles(1);
+    if (open_reqs > 0 || entries_used > 0) begin
+      fail($sformatf("drain timed out: %0d requests open, %0d entries busy", open_reqs, entries_used
+           ));
+      for (int i = 0; i < MAX_OUT; i++)
+      if (reqs[i].valid) begin
+        $display("  open: src %0d opc %0d line %h sent %0d", reqs[i].src, reqs[i].opc,
+                 reqs[i].line, reqs[i].sent);
+        break;
+      end
+    end
+    start = cycle;
+    while ((gd_occ.sum() > 0 || gn_occ.sum() > 0) && cycle - start < 500) wait_cycles(1);
+    wait_cycles(30);
+  endtask
+
+  // grant-with-data credits must be back to four per destination
+  task automatic count_credits();
+    int taken;
+    for (int d = 0; d < 9; d++) begin
+      if (!tp_gntd_avail[d] || !tp_gntn_avail[d])
+        fail($sformatf("destination %0d credits not returned", d));
+    end
+    dest_stall  = '1;
+    generate_on = 1'b0;
+    for (int d = 0; d < 9; d++) begin
+      taken = 0;
+      while (tp_gntd_avail[d] && taken < 10) begin
+        @(negedge clk);
+        count_take = 1'b1;
+        count_dest = 4'(d);
+        @(negedge clk);
+        count_take = 1'b0;
+        taken++;
+      end
+      if (taken != YL2_GNTD_SLOTS)
+        fail($sformatf("destination %0d held %0d grant-with-data credits", d, taken));
+      gd_occ[d] = gd_occ[d] + taken;
+    end
+    dest_stall = '0;
+    wait_cycles(200);
+    for (int d = 0; d < 9; d++)
+      if (!tp_gntd_avail[d]) fail($sformatf("destination %0d credits lost after the count", d));
+  endtask
+
+  task automatic finish_test();
+    drain(20000);
+    for (int s = 0; s < 9; s++)
+      if (req_credits[s] != YL2_REQ_SLOTS)
+        fail($sformatf("source %0d ends with %0d request credits", s, req_credits[s]));
+    for (int c = 0; c < 8; c++)
+      if (evict_credits[c] != YL2_EVICT_SLOTS)
+        fail($sformatf("core %0d ends with %0d eviction credits", c, evict_credits[c]));
+    compare_arrays();
+    count_credits();
+    $display(
+        "%s seed %0d: %0d requests, %0d granted, %0d allocations, %0d merges, %0d T4 grants, %0d cycles",
+        test, seed, total_sent, total_granted, allocs, merges_seen, t4_grants, cycle);
+    $display(
+        "  line gaps 1/2/3: %0d %0d %0d, set gaps 1/2/3: %0d %0d %0d, drains beside a miss: %0d, ways compared: %0d, blocked cycles: %0d",
+        cov_line_gap[1], cov_line_gap[2], cov_line_gap[3], cov_set_gap[1], cov_set_gap[2],
+        cov_set_gap[3], cov_hazard, cov_compared, cov_blocked);
+    $display("  dirty victims held only in S: %0d wait for a release, %0d do not",
+             shared_dirty_wait, shared_dirty_nowait);
+    if (cov_compared == 0) fail("no valid way to compare in the arrays");
+    if (test == "same_line" && (cov_line_gap[1] == 0 || cov_line_gap[2] == 0 || cov_line_gap[3] == 0))
+      fail("same-line arrivals 1, 2 and 3 cycles apart not all seen");
+    if (test == "rrpv_hazard" && cov_hazard == 0)
+      fail("no completion drained beside a miss of its set");
+    if (total_sent == 0 || total_granted != total_sent) fail("not every request was granted");
+    if (errors == 0) $display("PASS %s seed=%0d", test, seed);
+    else $display("FAIL %s seed=%0d errors=%0d", test, seed, errors);
+    $finish;
+  endtask
+
+  // directed pieces
+  task automatic warm_line(logic [41:0] line);
+    send_request(0, YL2_OPC_READ_SHARED, line);
+    while (find_req(0, line) >= 0) wait_cycles(1);
+    send_request(0, YL2_OPC_EVICT_CLEAN, line);
+    while (find_req(0, line) >= 0) wait_cycles(1);
+  endtask
+
+  task automatic run_same_line();
+    logic [41:0] a, b;
+    int srcs[3];
+    for (int trial = 0; trial < 120; trial++) begin
+      int gap;
+      int n;
+      gap = 1 + trial % 3;
+      n   = 2 + rnd(2);
+      a   = line_of(3, 200 + rnd(6));
+      b   = chance(50) ? a : line_of(3, 200 + rnd(24));
+      for (int k = 0; k < n; k++) begin
+        logic [41:0] l;
+        int src;
+        logic [3:0] opc;
+        int st;
+        l   = (k == 0) ? a : b;
+        src = (trial * 3 + k) % 9;
+        if (source_busy(src, l)) continue;
+        if (src < 8 && l1_evicting[src].exists(int'(l[31:0])) && l1_evicting[src][int'(l[31:0])])
+          continue;
+        st = (src < 8) ? l1_get(src, l) : L1_I;
+        case (st)
+          L1_I:
+          opc = (src == 8) ?
+              YL2_OPC_WRITE_UNCACHED : (chance(50) ? YL2_OPC_READ_SHARED : YL2_OPC_READ_UNIQUE);
+          L1_S: opc = YL2_OPC_UPGRADE;
+          L1_E: opc = YL2_OPC_EVICT_CLEAN;
+          default: opc = YL2_OPC_EVICT_DIRTY;
+        endcase
+        send_request(src, opc, l);
+        wait_cycles(gap);
+      end
+      wait_cycles(rnd(30));
+    end
+  endtask
+
+  task automatic run_credit_block();
+    logic [41:0] lines[12];
+    int allocs_start;
+    int count_start;
+    for (int k = 0; k < 12; k++) begin
+      lines[k] = line_of(5 + k % 3, 300 + k);
+      warm_line(lines[k]);
+    end
+    drain(5000);
+    allocs_start  = allocs;
+    count_start   = gd_count[3];
+    dest_stall[3] = 1'b1;
+    for (int k = 0; k < 8; k++) send_request(3, YL2_OPC_READ_SHARED, lines[k]);
+    for (int k = 0; k < 16; k++) begin
+      int src;
+      src = (k % 2 == 0) ? 1 : 8;
+      while (source_busy(src, lines[8+k%4])) wait_cycles(1);
+      send_request(src, YL2_OPC_READ_UNCACHED, lines[8+k%4]);
+      wait_cycles(3);
+    end
+    wait_cycles(400);
+    if (gd_count[3] - count_start != YL2_GNTD_SLOTS)
+      fail($sformatf(
+           "%0d grants reached destination 3 without a credit return (expected 4)",
+           gd_count[3] - count_start
+           ));
+    for (int k = 8; k < 12; k++)
+      if (find_req(1, lines[k]) >= 0 || find_req(8, lines[k]) >= 0)
+        fail("uncached reads of other destinations stalled behind a blocked one");
+    if (allocs != allocs_start) fail("miss entry allocated in a bank serving hits only");
+    dest_stall[3] = 1'b0;
+    drain(5000);
+    if (gd_count[3] - count_start != 8)
+      fail($sformatf("%0d of 8 hits granted after the credit return", gd_count[3] - count_start));
+  endtask
+
+  task automatic run_wb_park();
+    logic [41:0] l;
+    int allocs_mark;
+    for (int k = 0; k < 16; k++) send_request(8, YL2_OPC_WRITE_UNCACHED, line_of(9, 400 + k));
+    drain(8000);
+    for (int trial = 0; trial < 6; trial++) begin
+      wb_capacity = 0;
+      allocs_mark = allocs;
+      l = line_of(9, 500 + trial);
+      send_request(trial % 8, YL2_OPC_READ_SHARED, l);
+      wait_cycles(150);
+      if (allocs != allocs_mark)
+        fail("miss with a dirty victim allocated while no writeback entry was free");
+      if (find_req(trial % 8, l) < 0)
+        fail("miss with a dirty victim granted without a writeback entry");
+      @(negedge clk);
+      wb_capacity = 16;
+      wb_kick = 1'b1;
+      wait_cycles(300);
+      if (find_req(trial % 8, l) >= 0) fail("parked miss not woken by mm_wb_freed");
+      drain(3000);
+      send_request(8, YL2_OPC_WRITE_UNCACHED, l);
+      drain(3000);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "mix";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9e3779b97f4a7c15 ^ longint'(seed) * 64'd2654435761;
+    void'(rnd(1));
+
+    max_entries = 32;
+    wb_capacity = 16;
+    hold_percent = 0;
+    block_percent = 0;
+    fill_min = 4;
+    fill_max = 40;
+    credit_free_percent = 40;
+    cmp_sync = 1'b0;
+    dest_stall = '0;
+    generate_on = 1'b0;
+    gen_percent = 30;
+    cfg_class_of_src = '0;
+    cfg_way_mask = '0;
+    cmp_busy_idx = -1;
+    req_beat_src = -1;
+    evict_beat_src = -1;
+    take_valid = 1'b0;
+    take_idx = 0;
+    count_take = 1'b0;
+    count_dest = '0;
+    wb_kick = 1'b0;
+    for (int s = 0; s < 9; s++) req_credits[s] = YL2_REQ_SLOTS;
+    for (int c = 0; c < 8; c++) evict_credits[c] = YL2_EVICT_SLOTS;
+    for (int s = 0; s < SETS; s++) begin
+      last_age_cycle[s] = -100;
+      set_arrive[s] = -100;
+    end
+    for (int i = 0; i < 32; i++) rr_cycle[i] = -100;
+
+    xb_req_valid = 0;
+    xb_evict_valid = 0;
+    xb_req_hdr = '0;
+    xb_req_data = '0;
+    xb_req_mask = '0;
+    xb_req_poison = 0;
+    xb_req_last = 0;
+    xb_evict_hdr = '0;
+    xb_evict_data = '0;
+    xb_evict_poison = 0;
+    xb_evict_last = 0;
+    xb_gntd_credit = '0;
+    xb_gntn_credit = '0;
+    ms_retire_valid = 0;
+    ms_retire_idx = '0;
+    ms_retire_set = '0;
+    ms_cmp_valid = 0;
+    ms_cmp_idx = '0;
+    ms_cmp_set = '0;
+    ms_cmp_way = '0;
+    ms_cmp_tag_we = 0;
+    ms_cmp_tag_valid = 0;
+    ms_cmp_line = '0;
+    ms_cmp_dir = '0;
+    ms_gntn_valid = 0;
+    ms_gntn_hdr = '0;
+    sn_block_src = '0;
+    dt_hold = 0;
+    mm_wb_freed = 0;
+
+    case (test)
+      "mix": begin
+        hold_percent = 10;
+        block_percent = 40;
+        cfg_class_of_src[17:16] = 2'd1;
+        cfg_way_mask[31:16] = 16'h0ff0;
+        make_pool(3, 22, 0);
+      end
+      "hit_drain": begin
+        fill_min = 1;
+        fill_max = 8;
+        credit_free_percent = 70;
+        gen_percent = 60;
+        make_pool(1, 20, 7);
+      end
+      "rrpv_hazard": begin
+        cmp_sync = 1'b1;
+        fill_min = 2;
+        fill_max = 12;
+        gen_percent = 40;
+        make_pool(1, 26, 12);
+      end
+      "few_entries": begin
+        max_entries = 3;
+        wb_capacity = 2;
+        make_pool(2, 20, 20);
+      end
+      default: ;
+    endcase
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      begin
+        wait_cycles(400000);
+        fail("watchdog expired");
+        $display("FAIL %s seed=%0d errors=%0d", test, seed, errors);
+        $finish;
+      end
+    join_none
+    while (!dir_init_done) @(posedge clk);
+    if (cycle > SETS + 10) fail($sformatf("initialization walk took %0d cycles", cycle));
+
+    case (test)
+      "same_line": run_same_line();
+      "credit_block": run_credit_block();
+      "wb_park": run_wb_park();
+      default: begin
+        generate_on = 1'b1;
+        wait_cycles(test == "mix" ? 12000 : 8000);
+        generate_on = 1'b0;
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,37 @@
+#!/bin/bash
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-$root/build/unitverif/miss}
+mkdir -p "$build"
+cd "$root"
+
+tests="mix snoop_heavy credit_wait fill_storm one_set"
+seeds="1 2 3"
+
+verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss \
+  rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
+  rtl/bank/yl2_mshr.v rtl/bank/yl2_snoop.v \
+  dv/sva/yl2_mshr_sva.sv dv/sva/yl2_snoop_sva.sv \
+  dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
+  dv/unit/miss/tb_miss.sv > "$build/build.log" 2>&1 ||
+  { tail -40 "$build/build.log"; echo "FAIL: miss build"; exit 1; }
+
+passed=0
+failed=0
+for t in $tests; do
+  for s in $seeds; do
+    log="$build/$t.$s.log"
+    timeout 900 "$build/tb_miss" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 > "$log" 2>&1
+    if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
+      echo "PASS: $t seed $s"
+      passed=$((passed + 1))
+    else
+      echo "FAIL: $t seed $s"
+      grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
+      failed=$((failed + 1))
+    fi
+  done
+done
+echo "miss: $passed passed, $failed failed"
+[ $failed -eq 0 ]
