@@ -296,7 +296,9 @@ arrives first. The entry is not written to memory until the back-invalidation
 is complete. The memory read of the new line is issued when the
 back-invalidation is complete, or at once when there is none. The new tag and
 state are written by the completion, and the CAM protects both the new line
-and the victim line until then.
+and the victim line until then. The victim line leaves the CAM when the
+completion write is in the array, and a later miss on it is served from the
+writeback buffer while its write is open.
 
 Miss entries
 ------------
@@ -640,8 +642,10 @@ Mshr, snoop, data and mem
    * - ``ms_wb_release_valid``, ``ms_wb_release_idx``
      - ms to mm
      - 1, 4
-     - back-invalidation done: write the entry to memory if it holds data
-       from the array or a snoop, otherwise free it
+     - back-invalidation done for an entry reserved with
+       ``tp_wb_wait_t3``: write it to memory if it holds data from the array
+       or a snoop, otherwise free it. Other entries are never released,
+       because they are written as soon as their array copy is in.
    * - ``ms_fill_valid``, ``ms_fill_set``, ``ms_fill_way``, ``ms_fill_beat``, ``ms_fill_data``, ``ms_fill_poison``
      - ms to dt
      - 1, SW, 4, 1, 256, 1
