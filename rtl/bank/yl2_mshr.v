@@ -334,6 +334,7 @@ module yl2_mshr #(
 
   // per-entry requests
   reg [N-1:0] fill_done;
+  reg [N-1:0] fill_closing;
   reg [N-1:0] snp_idle;
   reg [N-1:0] gnt_ready;
   reg [N-1:0] cmp_ready;
@@ -401,7 +402,7 @@ module yl2_mshr #(
     for (e = 0; e < N; e = e + 1) begin
       cam_line_hit[e] = act_q[e] && ent_line[e] == tp_cam_line_t2;
       cam_victim_hit[e] = act_q[e] && vcam_q[e] && ent_vline[e] == tp_cam_line_t2;
-      merge_ok[e] = ent_kind[e] == KIND_ALLOC && !fill_done[e] &&
+      merge_ok[e] = ent_kind[e] == KIND_ALLOC && !fill_done[e] && !fill_closing[e] &&
           (ent_mcnt[e] + {2'b00, tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]}) < MERGE_LIMIT;
       if (cam_line_hit[e] || cam_victim_hit[e]) cam_idx = cam_idx | e[YL2_MSHR_W-1:0];
       if (act_q[e] && ent_kind[e] != KIND_NOALLOC && ent_set[e] == tp_cam_set_t2)
@@ -430,6 +431,9 @@ module yl2_mshr #(
     ms_alloc_idx = (tp_alloc_kind_t3 == KIND_MAINT) ? YL2_MSHR_MAINT : lowest_free;
   end
 
+  // only an entry that waits for the back-invalidation is released, the others write at once
+  wire alloc_wb_wait = tp_alloc_wb_t3 &&
+      (tp_alloc_kind_t3 == KIND_MAINT || tp_alloc_victim_dir_t3[YL2_DIR_OWNER_VALID_BIT]);
   wire alloc_victim_held = tp_alloc_victim_t3 &&
       (|tp_alloc_victim_dir_t3[YL2_DIR_SHARERS_LSB+:YL2_CORES]);
   wire [YL2_CORE_W-1:0] alloc_owner = tp_alloc_dir_t3[YL2_DIR_OWNER_LSB+:YL2_CORE_W];
@@ -501,6 +505,16 @@ module yl2_mshr #(
   end
 
   wire [YL2_MSHR_W-1:0] f1_idx = {1'b0, f1_id_q};
+
+  // a lookup merges in T3 what it saw in T2, so the last beat in flight already closes the entry
+  always @(*) begin : closing_beat
+    integer e;
+
+    for (e = 0; e < N; e = e + 1) begin
+      fill_closing[e] = f1_valid_q && f1_beat_q && f1_idx == e[YL2_MSHR_W-1:0];
+    end
+  end
+
   wire [YL2_SRC_W-1:0] f1_src = ent_src[f1_idx];
   wire f1_first = !fill0_q[f1_idx] && !fill1_q[f1_idx];
   wire f1_wants_gnt = gnt_q[f1_idx] && ent_gdat[f1_idx] && !gnt_done_q[f1_idx];
@@ -844,7 +858,7 @@ module yl2_mshr #(
           snp_need_q[e] <= alloc_snp;
           snp_wait_q[e] <= 1'b0;
           rd_need_q[e] <= tp_alloc_kind_t3 == KIND_ALLOC || tp_alloc_kind_t3 == KIND_NOALLOC;
-          rls_need_q[e] <= tp_alloc_wb_t3;
+          rls_need_q[e] <= alloc_wb_wait;
           fill0_q[e] <= 1'b0;
           fill1_q[e] <= 1'b0;
           ffwd_q[e] <= 1'b0;

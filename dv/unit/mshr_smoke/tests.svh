@@ -190,8 +190,8 @@ task automatic test_victim_shared();
   resp_state[3] = 1'b0;
   check(snp_log.size() == 1 && snp_log[0].targets == 8'h28 && snp_log[0].hdr == {1'b0, vline},
         "back-invalidation of both sharers");
-  check(wb_log.size() == 0 && release_log.size() == 1 && release_log[0] == 4'd3,
-        "release without snoop data");
+  check(wb_log.size() == 0 && release_log.size() == 0,
+        "no release for a victim no L1 may hold dirty");
   check(cmp_log.size() == 1 && cmp_log[0].line == line, "completion");
   end_test("victim_shared");
 endtask
@@ -217,8 +217,7 @@ task automatic test_wb_without_snoop();
   alloc(a, idx);
   wait_retire(idx, 200);
   check(snp_log.size() == 0, "no snoop for an unshared victim");
-  check(release_log.size() == 1 && release_log[0] == 4'd11 && rd_log.size() == 1,
-        "immediate release and read");
+  check(release_log.size() == 0 && rd_log.size() == 1, "read without a release");
   end_test("wb_without_snoop");
 endtask
 
