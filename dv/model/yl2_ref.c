@@ -728,6 +728,17 @@ void yl2_ref_load(int core, long long addr_in, long long value, int poison) {
     fail(core, addr, bases[0].value, seen.value, "load hit returns a stale value");
 }
 
+// an upset outside the block's ports (memory read error, array double error) poisons whole beats
+void yl2_ref_poison_beats(long long line, int beats) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  word_t poisoned = {0, 1};
+  for (int word = 0; word < WORDS; word++) {
+    if (!((beats >> (word / 4)) & 1)) continue;
+    group_clear(&entry->words[word]);
+    set_current(&entry->words[word], &poisoned, 1);
+  }
+}
+
 void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int check_poison,
                    const char *where) {
   line_t *entry = find_line((uint64_t)line, 0);

@@ -134,6 +134,10 @@ package tb_pkg;
   );
   import "DPI-C" function int yl2_ref_line_count();
   import "DPI-C" function longint yl2_ref_line_at(input int index);
+  import "DPI-C" function void yl2_ref_poison_beats(
+    input longint line,
+    input int beats
+  );
   import "DPI-C" function void yl2_ref_final(
     input longint line,
     input bit [511:0] data,

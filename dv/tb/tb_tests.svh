@@ -557,6 +557,7 @@
         bit found;
         perf_test(name, found);
         if (!found) reset_test(name, found);
+        if (!found) error_test(name, found);
         if (found) return;
         $display("ERROR unknown test %s", name);
         finish(1'b0, "unknown test");

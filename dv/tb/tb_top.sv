@@ -619,6 +619,7 @@ module tb_top;
 
   `include "perf_tests.svh"
   `include "reset_tests.svh"
+  `include "error_tests.svh"
   `include "tb_tests.svh"
 
   initial begin
