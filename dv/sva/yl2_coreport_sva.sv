@@ -201,21 +201,27 @@ module yl2_coreport_sva (
       ack_line
   ));
 
+  // A reset that is already low when simulation starts gives the block's
+  // synchronized reset no falling edge, so its flops only take their reset
+  // values at the first clock edge. The reset checks start after that edge.
+  logic reset_edge_seen;
+  always_ff @(posedge clk) reset_edge_seen <= !rst_n;
+
   // nothing is offered to the core in reset
   reset_no_snoop :
-  assert property (@(posedge clk) !rst_n |-> !snp_valid);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !snp_valid);
 
   reset_no_grant :
-  assert property (@(posedge clk) !rst_n |-> !gnt_valid);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !gnt_valid);
 
   reset_no_request_ready :
-  assert property (@(posedge clk) !rst_n |-> !req_ready);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !req_ready);
 
   reset_no_response_ready :
-  assert property (@(posedge clk) !rst_n |-> !srsp_ready);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !srsp_ready);
 
   reset_no_ack_ready :
-  assert property (@(posedge clk) !rst_n |-> !ack_ready);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !ack_ready);
 
 endmodule
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: dv/tb/run.sh [build folder]
 # TESTS=regex selects entries by name, JOBS=n runs that many tests at once,
-# OPT=-O0 trades run time for build time (default -O2).
+# OPT sets the C++ optimization (default -O1, which builds several times faster than -O2
+# for about the same run time on this design).
 # TOP_FILES="a.sv b.sv" replaces rtl/yl2.f and SVA_FILES replaces dv/sva/*.sv (bring-up only).
 set -u
 
@@ -39,12 +40,14 @@ build_config() {
   else
     sources="-f rtl/yl2.f"
   fi
+  rm -f "$dir/built"
   mkdir -p "$dir"
   echo "build $(basename "$dir")"
   (cd "$root" && verilator --binary --assert --timing --top-module tb_top \
     -j "$(nproc)" --Mdir "$dir/obj" -o sim \
     --timescale 1ns/1ps --x-initial unique --x-assign unique \
-    -CFLAGS "${OPT:--O2}" -CFLAGS -Wno-unused-result \
+    -CFLAGS "${OPT:--O1}" -CFLAGS -Wno-unused-result \
+    --output-split 4000 --output-split-cfuncs 400 \
     -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
     +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests dv/tb/tb.vlt \
     -GSETS="$sets" -GPREF_EN="$pref" -GPART_EN="$part" -GAMO_EN="$amo" -GIOP_EN="$iop" \
@@ -73,8 +76,20 @@ export -f run_one
 
 # entries: name, parameters, seed, max cycles
 mapfile -t entries < <(grep -v -E '^\s*(#|$)' "$list" | awk -v f="$filter" '$1 ~ f')
-declare -A built=()
-declare -A broken=()
+declare -A configs=()
+for entry in "${entries[@]}"; do
+  read -r name params seed cycles <<< "$entry"
+  set -- $(expand_params "$params") || exit 2
+  configs["s${1}_p${2}_w${3}_a${4}_i${5}"]="$*"
+done
+
+# configurations are built side by side, because each build ends in a long
+# single-threaded compile
+for key in "${!configs[@]}"; do
+  (build_config ${configs[$key]} && touch "$build/$key/built") &
+done
+wait
+
 mkdir -p "$build/logs"
 jobs_file=$build/jobs.txt
 results=$build/results.txt
@@ -82,13 +97,10 @@ results=$build/results.txt
 : > "$results"
 for entry in "${entries[@]}"; do
   read -r name params seed cycles <<< "$entry"
-  set -- $(expand_params "$params") || exit 2
+  set -- $(expand_params "$params")
   key="s${1}_p${2}_w${3}_a${4}_i${5}"
-  if [ -z "${built[$key]:-}" ] && [ -z "${broken[$key]:-}" ]; then
-    if build_config "$@"; then built[$key]=1; else broken[$key]=1; fi
-  fi
   log=$build/logs/${name}_${key}_${seed}.log
-  if [ -n "${broken[$key]:-}" ]; then
+  if [ ! -f "$build/$key/built" ]; then
     echo "FAIL $name $params seed $seed (build failed)" | tee -a "$results"
   else
     echo "run_one $name $params $seed $cycles $build/$key $log" >> "$jobs_file"
