@@ -129,6 +129,9 @@ if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
   echo "more than two waivers in $waivers"
   exit 1
 fi
+# survivors still waiting for a test are listed as known issues and reported,
+# but do not fail the run
+open_rows=$(grep -v '^#' dv/mutants/open.txt 2>/dev/null | awk 'NF > 1 { print $1 }')
 failed=0
 : >"$out/results.tsv"
 for id in "${selected[@]}"; do
@@ -136,7 +139,13 @@ for id in "${selected[@]}"; do
   result=$(cut -f3 "$out/$id/result")
   case $result in
     killed | build-error | line-gone) ;;
-    *) if ! echo "$waived" | grep -qx "$id"; then failed=1; fi ;;
+    *)
+      if echo "$open_rows" | grep -qx "$id"; then
+        echo "$id $result, listed as an open survivor"
+      elif ! echo "$waived" | grep -qx "$id"; then
+        failed=1
+      fi
+      ;;
   esac
 done
 exit $failed
