@@ -584,7 +584,11 @@ void yl2_ref_issue(int core, int opcode, long long addr_in, const svBitVecVal *d
         op->operand = ((uint64_t)data[offset / 4 + 1] << 32) | data[offset / 4];
       else
         op->operand = data[offset / 4];
-      if (!amo_enabled) op->used = 0;
+      if (!amo_enabled) {
+        /* no ALU, so the Atomic never takes effect and keeps no slot */
+        op->used = 0;
+        request->op = -1;
+      }
     }
   }
 }
