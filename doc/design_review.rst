@@ -70,7 +70,8 @@ it. A test marked planned is not yet written or not yet passing.
        as fatal and takes the way out of use, and a line whose state alone is
        lost is invalidated in every L1 and written back poisoned. Maintenance,
        flush and scrub wait for the end of the walk.
-     - planned: ``ecc_tag_state``, planned: ``reset_first_access``
+     - ``err_tag_single``, ``err_tag_stuck``, ``reset_first_access``; the
+       lost-state writeback is not yet poisoned (known issue)
    * - Poison is lost when poisoned fill data is stored into and evicted from
        an L1, and an Atomic on a poisoned word writes good check bits over bad
        data.
@@ -78,7 +79,7 @@ it. A test marked planned is not yet written or not yet passing.
      - Every data beat on every channel carries a poison bit, and an L1 keeps
        a beat poisoned until all of it is written. An Atomic on a poisoned beat
        writes nothing and returns the beat poisoned.
-     - ``atomics``, planned: ``poison_round_trip``
+     - ``atomics``, ``err_axi_poison``, ``err_atomic_poison``
    * - At 128 sets the tag is 33 bits, so a fixed (39,32) tag code drops tag
        bits and aliases lines.
      - medium
@@ -98,7 +99,8 @@ it. A test marked planned is not yet written or not yet passing.
      - Snoop data takes precedence in the writeback entry whichever arrives
        first, and the entry is written only after the back-invalidation is
        complete.
-     - ``yl2_msg`` model run (both arrival orders), ``writeback_full``
+     - ``yl2_msg`` model run (both arrival orders), ``writeback_full``,
+       ``err_victim_newer``
    * - RRPV aging by the T4 of a miss writes every way of the set and puts
        back the old directory word of a way whose completion was written after
        the lookup read the row.
@@ -106,21 +108,25 @@ it. A test marked planned is not yet written or not yet passing.
      - A completion write is bypassed into every lookup in T1 to T4 of its
        set, so a T4 row write never restores an old state.
      - ``yl2_pipe`` model run (every T4 write of a way is checked against the
-       array), ``back_to_back`` (SETS=32)
+       array), ``back_to_back`` (SETS=32), ``rrpv_hazard`` of the lookup
+       testbench
    * - A snoop overtakes a grant that a miss entry issued, because only T4
        grants were counted.
      - high
-     - ``yl2_snoop`` counts grants issued at T4 and by miss entries.
-     - ``yl2_msg`` model run, ``grant_snoop``
+     - A snoop leaves only when none of its targets has a grant of the bank in
+       flight, counting grants issued at T4 and by miss entries, and T0 stops
+       choosing those targets' requests meanwhile.
+     - ``yl2_msg`` model run, ``grant_snoop``, the miss testbench, the
+       ``snoop_with_no_grant_in_flight`` assertion
    * - A stuck correctable tag bit is seen again on the replay, treated as
        uncorrectable, and a live line held by L1s is discarded.
      - high
      - A second correctable error in the same place is corrected again and
        the line is kept.
-     - planned: ``ecc_tag_state``
+     - ``err_tag_stuck``
    * - A way taken out of use leaves a requester class whose mask has no way
        in service, so its misses park forever.
      - medium
      - When no way of the class mask is in service, every in-service way is
        allowed, and the last in-service way of a set is never taken out of use.
-     - planned: ``ecc_way_retire``
+     - planned: ``ecc_way_retire`` (needs the class mask registers)
