@@ -204,7 +204,7 @@ module yl2_coreport_sva (
   // A reset that is already low when simulation starts gives the block's
   // synchronized reset no falling edge, so its flops only take their reset
   // values at the first clock edge. The reset checks start after that edge.
-  logic reset_edge_seen;
+  logic reset_edge_seen = 1'b0;
   always_ff @(posedge clk) reset_edge_seen <= !rst_n;
 
   // nothing is offered to the core in reset
