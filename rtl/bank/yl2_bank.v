@@ -661,6 +661,7 @@ module yl2_bank #(
   yl2_mem u_mem (
       .clk                (clk),
       .rst_n              (rst_n),
+      .dir_init_done      (dir_init_done),
       .ms_rd_valid        (ms_rd_valid),
       .mm_rd_ready        (mm_rd_ready),
       .ms_rd_id           (ms_rd_id),

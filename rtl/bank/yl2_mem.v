@@ -1,6 +1,7 @@
 module yl2_mem (
     clk,
     rst_n,
+    dir_init_done,
     mm_wb_avail,
     mm_wb_free_idx,
     mm_wb_freed,
@@ -86,6 +87,7 @@ module yl2_mem (
 
   input clk;
   input rst_n;
+  input dir_init_done;
 
   output mm_wb_avail;
   output reg [YL2_WB_W-1:0] mm_wb_free_idx;
@@ -520,7 +522,7 @@ module yl2_mem (
       fwd_id     <= {YL2_MEM_ID_W{1'b0}};
       fwd_beat   <= 1'b0;
     end else begin
-      running_q <= 1'b1;
+      running_q <= dir_init_done;
 
       if (wr_start) begin
         wr_active <= 1'b1;

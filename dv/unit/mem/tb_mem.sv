@@ -83,6 +83,7 @@ module tb_mem;
   yl2_mem u_mem (
       .clk                (clk),
       .rst_n              (rst_n),
+      .dir_init_done      (1'b1),
       .mm_wb_avail        (mm_wb_avail),
       .mm_wb_free_idx     (mm_wb_free_idx),
       .mm_wb_freed        (mm_wb_freed),
