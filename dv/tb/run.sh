@@ -10,7 +10,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/env}" && cd "${1:-$root/build/env}" && pwd)
 list=$root/dv/tests/list.txt
 known=$root/dv/tests/known_issues.txt
-jobs=${JOBS:-4}
+jobs=${JOBS:-$(nproc)}
 filter=${TESTS:-.}
 
 # parameter string to a full set and a folder name
