@@ -81,14 +81,16 @@ Failing top-level tests (listed in `dv/tests/known_issues.txt`):
 - `err_data_double`: an uncorrectable data error is logged without the tag and
   bank bits of its address, because `yl2_data` knows only the set, way and
   beat.
-- `reset_mid_traffic`, `reset_first_access`: the memory masters raised
-  `rready` and `bready` during the initialization walk. `yl2_mem` now waits for
-  the end of the walk, but no run has confirmed it yet.
-- `random`, `random_small`: seed 3 stopped on a checker artifact at the first
-  clock edge (fixed in the checker), the options-off seeds on an operation slot
-  freed twice in the reference model (fixed), and `random_small` seed 2 on a
-  reference-model window that cannot hold the value a ReadUncached sees between
-  an Atomic and a WriteUncached. The first two fixes have not had a full run.
+- `random_small` seed 2: a ReadUncached is flagged by a window of the
+  reference model that cannot hold the value seen between an Atomic and a
+  WriteUncached looked up around it. The bank's lookup order shows the data to
+  be right.
+- `reset_mid_traffic` seed 1: a ReadUncached after the reset is flagged as
+  outside its window. It is not yet traced, and may be the same model limit.
+- `random` and `random_small` seed 3: the AXI memory model's reset check fires
+  at the first clock edge, because a reset that is already low before any edge
+  gives the block's synchronized reset no falling edge in simulation. The core
+  port checker was corrected for this, the memory model not yet.
 
 Not built yet:
 
