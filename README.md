@@ -131,5 +131,5 @@ Weaknesses found and not yet fixed:
   path, fabric and top level have no rows yet, because the table was drawn
   before they were committed.
 - A top-level build of the testbench takes several minutes, mostly one long
-  compile of the test code, so `make test` takes about 20 minutes on eight
-  cores.
+  compile of the test code, and `.ci/run` took 41 minutes on eight cores, far
+  from the ten minutes it aims at.
