@@ -419,6 +419,84 @@ Bank ports
 state, 3 uncorrectable tag or state (fatal), 4 write response error, 5 read
 response error.
 
+The bank's register side is listed below. ``EVT`` is ``YL2_EVT_N`` and every
+event field is ``YL2_EVT_INC_W`` bits wide, so a bank can report several events
+of one kind in a cycle and none is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``cs_mnt_valid``, ``bk_mnt_ready``
+     - in, out
+     - 1, 1
+     - maintenance operation handshake, one operation per bank at a time
+   * - ``cs_mnt_op``, ``cs_mnt_by_way``, ``cs_mnt_addr``, ``cs_mnt_set``, ``cs_mnt_way``
+     - in
+     - 3, 1, 48, SW, 4
+     - ``YL2_MOP_*`` code, set and way form (else address form), line address, set, way
+   * - ``bk_mnt_done``
+     - out
+     - 1
+     - pulse: the accepted operation has finished, and every write to memory
+       it caused has its B response
+   * - ``cs_flush_start``, ``bk_flush_done``
+     - in, out
+     - 1, 1
+     - pulse: start the bank's flush walk; pulse: the walk has finished and
+       every write it caused has its B response
+   * - ``cs_scrub_tick``
+     - in
+     - 1
+     - pulse: scrub the next set (ignored while the previous set is still being scrubbed)
+   * - ``bk_event``
+     - out
+     - EVT x ``YL2_EVT_INC_W``
+     - event counts of this cycle, field ``e`` at ``[e*YL2_EVT_INC_W +: YL2_EVT_INC_W]``
+   * - ``bk_err_beat``
+     - out
+     - 1
+     - beat of a data error, beside the other ``bk_err_*`` fields
+
+Only uncorrectable data errors, fatal tag or state errors and memory response
+errors are sent on ``bk_err_*`` (at most one a cycle). Corrected errors are only
+counted through ``bk_event``.
+
+The prefetcher of core ``c`` sits beside its cport.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``cp_train_valid``, ``cp_train_addr``
+     - cport to pref
+     - 1, 48
+     - a ReadShared or ReadUnique of the core accepted by the cport
+   * - ``pf_req_valid``, ``pf_req_addr``, ``cp_pf_ready``
+     - pref to cport, back
+     - 1, 48, 1
+     - prefetch of one line, taken by the cport when it holds a request credit
+       of the line's bank and no demand request is waiting; sent as
+       ``YL2_OPC_PREFETCH`` with the core as source
+   * - ``bk_mshr_busy``
+     - banks to pref
+     - 4 x 6
+     - miss entries in use per bank
+   * - ``cfg_pref_en``, ``cfg_pref_degree``, ``cfg_pref_threshold``
+     - csr to pref
+     - 1, 4, 6
+     - register fields of the prefetch control register
+   * - ``pf_drop_valid``, ``pf_drop_bank``
+     - pref to csr
+     - 1, 2
+     - pulse: a prefetch was dropped by the occupancy throttle
+
 Tagpipe and mshr
 ~~~~~~~~~~~~~~~~
 

@@ -65,7 +65,7 @@ masters.
    * - ``irq``
      - out
      - 1
-     - level interrupt (error log, flush done)
+     - level interrupt, high while an enabled ``IRQ_STATUS`` bit is set
 
 Core port (one per core, ``c`` = 0 to 7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,6 +245,28 @@ prefix ``s_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
 region signals are not present, and every access is treated as a normal,
 coherent, non-exclusive access. With ``IOP_EN`` = 0 every transaction is
 completed with DECERR and read data zero.
+
+INCR, WRAP and FIXED bursts of 1 to 256 beats are accepted, with any size up
+to 32 bytes, unaligned start addresses and any ``wstrb``. A burst is split into
+line requests, one per 64-byte line it touches, in burst order. A read request
+is a non-allocating read (as ReadUncached from source 8). A write request
+carries the bytes the burst writes in that line (as WriteUncached from source
+8). It invalidates every L1 copy when it writes the whole line and otherwise
+merges its bytes into the current owner's data. A read response beat is OKAY,
+or SLVERR when a line beat it returns is poisoned. A write response is sent
+only when every line request of the burst has been granted, so the write is
+visible to every core, and is OKAY.
+
+An INCR burst that crosses a 4 KiB boundary, a WRAP burst whose length is not
+2, 4, 8 or 16 or whose address is not aligned to its size, and a burst with a
+size above 32 bytes are illegal. They have no effect: a read returns its
+beats with SLVERR and data zero, and a write takes all its beats and returns
+SLVERR.
+
+Responses to transactions with the same ID return in the order in which the
+addresses were accepted, across reads and writes separately as AXI requires.
+Transactions with different IDs complete in any order. A write's data may
+arrive before or after its address, within the AXI rules.
 
 APB port
 ~~~~~~~~
@@ -627,5 +649,279 @@ only meaningful when the bank has been idle for 16 cycles.
 Registers
 ---------
 
-The register map is completed with the register unit. Until then every APB
-access completes in one cycle with ``apb_pslverr`` set and read data zero.
+Software reaches the registers through the APB port. Every register is 32
+bits wide at a word-aligned offset. An access completes in the cycle after its
+setup phase (``apb_pready`` high in the first access cycle). Bytes whose
+``apb_pstrb`` bit is low are not written. ``apb_pprot`` is ignored. An access
+to an offset not listed below, and a write to a read-only register, completes
+with ``apb_pslverr`` set, writes nothing and reads zero. While ``rst_n`` is low
+and until every bank has ended its initialization walk, ``apb_pready`` stays
+low. Fields not listed read zero and ignore writes. The C header
+``sw/yl2_regs.h`` gives every offset and field.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``IDENT``
+     - RO
+     - 0x594C3201
+     - block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [4:0] log2(``SETS``), [8] ``PREF_EN``, [9] ``PART_EN``, [10] ``AMO_EN``, [11] ``IOP_EN``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] initialization walk ended in every bank, [1] maintenance busy, [2] flush-all busy
+   * - 0x010
+     - ``CLASS_MAP``
+     - RW
+     - 0
+     - [2s+1:2s] class of source ``s`` (0 to 8)
+   * - 0x014 + 4k
+     - ``WAY_MASK0`` to ``WAY_MASK3``
+     - RW
+     - 0
+     - [15:0] ways in which class ``k`` may allocate, zero allows every way
+   * - 0x030
+     - ``PREF_CTRL``
+     - RW
+     - 0x1821
+     - [0] enable, [7:4] degree (0 to 8, larger values act as 8), [13:8] occupancy threshold
+   * - 0x040
+     - ``SCRUB_CTRL``
+     - RW
+     - 0
+     - [0] enable
+   * - 0x044
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0x10000
+     - [23:0] cycles between two set scrubs in each bank, values below 64 act as 64
+   * - 0x050
+     - ``MNT_ADDR_LO``
+     - RW
+     - 0
+     - [31:6] address bits [31:6]
+   * - 0x054
+     - ``MNT_ADDR_HI``
+     - RW
+     - 0
+     - [15:0] address bits [47:32]
+   * - 0x058
+     - ``MNT_SETWAY``
+     - RW
+     - 0
+     - [1:0] bank, [12:4] set, [19:16] way
+   * - 0x05C
+     - ``MNT_CMD``
+     - WO
+     - 
+     - [1:0] operation (1 clean, 2 invalidate, 3 clean and invalidate), [4] by
+       set and way (else by address). A write with a nonzero operation starts
+       it. A write while maintenance or flush-all is busy completes with
+       ``apb_pslverr`` and starts nothing.
+   * - 0x070
+     - ``FLUSH_CMD``
+     - WO
+     - 
+     - [0] writing one starts flush-all. A write while maintenance or flush-all
+       is busy completes with ``apb_pslverr`` and starts nothing.
+   * - 0x080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] uncorrectable data error, [1] fatal tag or state error, [2] memory
+       read response error, [3] memory write response error, [4] error log
+       overflow, [5] maintenance done, [6] flush-all done
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x090
+     - ``COUNTER_CLEAR``
+     - WO
+     - 
+     - [0] writing one clears every event counter
+   * - 0x100
+     - ``ERR_LOG``
+     - RO, W1C
+     - 0
+     - [0] valid (writing one clears the log and the overflow bit), [1]
+       overflow, [7:4] kind, [9:8] bank, [13:10] way, [14] beat, [31:16] syndrome
+   * - 0x104
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - [31:0] address bits [31:0] of the logged error
+   * - 0x108
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] address bits [47:32]
+   * - 0x10C
+     - ``ERR_SET``
+     - RO
+     - 0
+     - [8:0] set of the logged error
+   * - 0x200 + 0x80b + 8e
+     - ``CNT_LO``
+     - RO
+     - 0
+     - bits [31:0] of event counter ``e`` (0 to 14) of bank ``b`` (0 to 3)
+   * - 0x204 + 0x80b + 8e
+     - ``CNT_HI``
+     - RO
+     - 0
+     - bits [47:32] of the same counter, as sampled by the last read of its ``CNT_LO``
+
+``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds, and
+``irq`` is high while any enabled status bit is set. Counters are 48 bits wide
+and wrap. Software reads a counter consistently by reading ``CNT_LO`` first
+and then ``CNT_HI``, which returns the upper bits captured by that read. With
+``PART_EN`` = 0 the class map and the way masks read zero and ignore writes,
+and every class allocates in every way. With ``PREF_EN`` = 0 ``PREF_CTRL``
+reads zero and ignores writes.
+
+Error log
+~~~~~~~~~
+
+The log holds the first uncorrectable data error, fatal tag or state error or
+memory response error after it was last cleared. Later ones set the overflow
+bit and ``IRQ_STATUS`` bit 4, and are still counted. The kind field uses the
+codes 1 (uncorrectable data), 3 (fatal tag or state), 4 (write response) and 5
+(read response). A data error logs the full line address, the way, the beat
+and the syndrome of the first failing word. A fatal error logs the address of
+the line (its tag as read, where the tag is intact) and the way. A response
+error logs the line address of the transfer, and its way is zero. Corrected
+errors are counted, not logged.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each bank counts the events below. A request is counted at the lookup that
+serves it, so a request that parks and is replayed counts once as a hit or a
+miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - e
+     - event
+   * - 0
+     - read hit: a ReadShared, ReadUnique or ReadUncached served without a memory read
+   * - 1
+     - miss: a request or prefetch that starts a memory read (a merged request does not count)
+   * - 2
+     - L1 eviction: an EvictClean or EvictDirty granted
+   * - 3
+     - writeback: a line written to memory (an AW handshake)
+   * - 4
+     - snoop: one per target core of every snoop message
+   * - 5
+     - back-invalidation: a victim line held by L1s and invalidated in them
+   * - 6
+     - park: a lookup that parks its request
+   * - 7
+     - prefetch issued: a prefetch lookup that starts a memory read
+   * - 8
+     - prefetch dropped: a prefetch whose line is present or held by a miss
+       entry, or dropped by the occupancy throttle
+   * - 9, 10
+     - tag row read with a corrected error, with an uncorrectable error (one per lookup)
+   * - 11, 12
+     - state row read with a corrected error, with an uncorrectable error (one per lookup)
+   * - 13, 14
+     - data beat read with a corrected word, with an uncorrectable word (one per beat)
+
+Maintenance
+~~~~~~~~~~~
+
+A maintenance operation names a line by address, or a way by bank, set and
+way. It is looked up in the owning bank like a request, so it waits for the
+requests already acting on its line and later requests wait for it. Under
+full traffic a bank gives maintenance and scrub a lookup at least once every
+16 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - outcome
+   * - clean
+     - an L1 owner is sent SnoopDowngrade and keeps the line in S. If the line
+       is then dirty, it is written to memory and stays present and clean.
+   * - invalidate
+     - every L1 copy is sent SnoopInvalidate and the line is dropped. Dirty
+       data, in the L2 or returned by an L1, is discarded, so memory keeps the
+       value it held.
+   * - clean and invalidate
+     - every L1 copy is sent SnoopInvalidate, the line is written to memory if
+       it was dirty in the L2 or in an L1, and the line is dropped.
+
+An operation on an absent line or an invalid way finishes without effect.
+``IRQ_STATUS`` bit 5 is set when the operation has finished and every write to
+memory it caused has been answered.
+
+Flush-all cleans and invalidates every line of all four banks. The banks walk
+their sets in order, all at once, while traffic continues. Every line that
+was dirty in the L2 or in an L1 when the flush started reaches memory with
+that value or a newer one. A line allocated by a request after the walk has
+passed its set may stay valid. Lines that no L1 holds are written back
+without snoops, one way per lookup. ``IRQ_STATUS`` bit 6 is set when every
+bank has finished its walk and every write it caused has been answered.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+While ``SCRUB_CTRL`` is enabled, every bank scrubs one set per
+``SCRUB_INTERVAL`` cycles, in increasing set order and wrapping. A scrub reads
+the set's tag and state row and both beats of every valid way that no miss
+entry holds, in lookup and data slots that traffic leaves free. Correctable
+errors are written back and counted. An uncorrectable tag or state error
+follows the fatal rule above. An uncorrectable data word is stored poisoned,
+counted and logged. A scrub never changes a line's coherence state.
+
+Prefetch
+~~~~~~~~
+
+Each core has a prefetcher that trains on the ReadShared and ReadUnique
+requests the core sends, in a table of ``YL2_PF_ENTRIES`` (8) entries, one per
+4 KiB region. An entry holds the region, the line offset of the last access
+(0 to 63), a stride in lines, a confidence count (0 to 3) and the offset of
+the last line prefetched. Replacement is least recently used, and both a hit
+and an allocation make the entry most recently used. A training access is
+handled as follows:
+
+1. A region without an entry allocates one with the access's offset as the
+   last access, stride 0, confidence 0 and no line prefetched.
+2. Otherwise the delta is the access's offset minus the last access. A delta
+   of 0 changes nothing. A delta equal to the stride increments the
+   confidence (saturating at 3). Any other delta becomes the stride, the
+   confidence returns to 0 and the record of prefetched lines is cleared. The
+   access then becomes the last access.
+3. When the confidence is 1 or more after the update, the lines at offset plus
+   ``k`` times the stride for ``k`` = 1 to the degree are candidates. A
+   candidate outside the region, or not beyond the last line prefetched in
+   the stride's direction, is skipped. The remaining ones are issued in
+   increasing ``k``, and the last of them becomes the last line prefetched.
+
+While ``PREF_CTRL`` disables prefetch, or the degree is 0, the table neither
+trains nor issues. A prefetch waits in a queue of four per core and is taken by
+the core port at the lowest priority. A prefetch arriving at a full queue is
+discarded uncounted. When a prefetch leaves the queue, it is dropped and
+counted (event 8 of its bank) if its bank has ``PREF_CTRL`` threshold or more
+miss entries in use. In the bank, a prefetch to a line that is present or held
+by a miss entry is dropped without a snoop. Otherwise it reads the line from
+memory and allocates it with no sharer, in the class of its core. A prefetch
+is never granted and changes no L1's state.

@@ -123,3 +123,27 @@ localparam [2:0] YL2_MOP_CLEAN = 3'd1;
 localparam [2:0] YL2_MOP_INVALIDATE = 3'd2;
 localparam [2:0] YL2_MOP_CLEAN_INVALIDATE = 3'd3;
 localparam [2:0] YL2_MOP_SCRUB = 3'd4;
+
+// bank events, one counter each per bank
+localparam YL2_EVT_N = 15;
+localparam YL2_EVT_INC_W = 3;
+localparam YL2_EVT_READ_HIT = 0;
+localparam YL2_EVT_MISS = 1;
+localparam YL2_EVT_L1_EVICT = 2;
+localparam YL2_EVT_WRITEBACK = 3;
+localparam YL2_EVT_SNOOP = 4;
+localparam YL2_EVT_BACK_INVAL = 5;
+localparam YL2_EVT_PARK = 6;
+localparam YL2_EVT_PREF_ISSUED = 7;
+localparam YL2_EVT_PREF_DROPPED = 8;
+localparam YL2_EVT_TAG_CORR = 9;
+localparam YL2_EVT_TAG_UNCORR = 10;
+localparam YL2_EVT_STATE_CORR = 11;
+localparam YL2_EVT_STATE_UNCORR = 12;
+localparam YL2_EVT_DATA_CORR = 13;
+localparam YL2_EVT_DATA_UNCORR = 14;
+
+// prefetcher
+localparam YL2_PF_ENTRIES = 8;
+localparam YL2_PF_DEGREE_W = 4;
+localparam YL2_PF_THRESHOLD_W = 6;
