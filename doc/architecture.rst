@@ -652,8 +652,14 @@ Tagpipe, data and mem
      - data request, always accepted
    * - ``tp_dreq_op_t4``
      - tp to dt
-     - 2
-     - 0 read for a grant, 1 read into a writeback entry, 2 write, 3 atomic
+     - 3
+     - 0 read for a grant, 1 read into a writeback entry, 2 write, 3 atomic, 4
+       scrub (read both beats, write corrected words back, store uncorrectable
+       words poisoned, send nothing)
+   * - ``tp_dreq_line_t4``, ``ms_dreq_line``
+     - tp, ms to dt
+     - 42, 42
+     - line address of the access, for the error log
    * - ``tp_dreq_set_t4``, ``tp_dreq_way_t4``
      - tp to dt
      - SW, 4
@@ -675,6 +681,14 @@ Tagpipe, data and mem
      - tp to dt
      - 4, 1, 6
      - atomic operation, size and byte offset in the line
+   * - ``dt_err_valid``, ``dt_err_uncorrectable``, ``dt_err_line``, ``dt_err_way``, ``dt_err_beat``, ``dt_err_syndrome``
+     - dt to bank
+     - 1, 1, 42, 4, 1, 7
+     - first data error of the cycle, with the line address of its access
+   * - ``dt_evt_corr``, ``dt_evt_uncorr``
+     - dt to bank
+     - 3, 3
+     - beats read this cycle with a corrected word, with an uncorrectable word
    * - ``dt_hold``
      - dt to tp
      - 1
