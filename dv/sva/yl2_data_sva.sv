@@ -9,7 +9,7 @@ module yl2_data_sva #(
     input logic clk,
     input logic rst_n,
     input logic tp_dreq_valid_t4,
-    input logic [1:0] tp_dreq_op_t4,
+    input logic [2:0] tp_dreq_op_t4,
     input logic ms_dreq_valid,
     input logic dt_ms_ready,
     input logic [$clog2(SETS)-1:0] ms_dreq_set,
@@ -123,7 +123,7 @@ module yl2_data_sva #(
 
   // atomics only with the ALU
   a_amo_en :
-  assert property (tp_dreq_valid_t4 && tp_dreq_op_t4 == 2'd3 |-> AMO_EN != 0);
+  assert property (tp_dreq_valid_t4 && tp_dreq_op_t4 == 3'd3 |-> AMO_EN != 0);
 
   // location order: every access is stamped on arrival, and no write or
   // request may pass an older one to the same location
@@ -247,4 +247,92 @@ bind yl2_data yl2_data_sva #(
     .lane_valid_q(lane_valid_q),
     .lane_array_q(lane_array_q),
     .lane_sub_q(lane_sub_q)
+);
+
+module yl2_data_sub_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic s1_valid,
+    input logic s1_scrub,
+    input logic s1_lane,
+    input logic s1_wb,
+    input logic s1_fix,
+    input logic s2_valid,
+    input logic s2_scrub,
+    input logic s2_err,
+    input logic s2_stale,
+    input logic s2_poison,
+    input logic s2_fix,
+    input logic s2_corrected,
+    input logic s2_uncorrectable,
+    input logic [2:0] seq_kind,
+    input logic seq_active,
+    input logic ram_en,
+    input logic ram_we,
+    input logic [15:0] ram_addr,
+    input logic [15:0] s2_row,
+    input logic write_poison,
+    input logic evt_corr,
+    input logic evt_uncorr,
+    input logic err_push,
+    input logic fix_push
+);
+
+  localparam logic [2:0] KIND_SCRUB = 3'd4;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a scrub reads for itself only
+  a_scrub_silent :
+  assert property (s1_valid && s1_scrub |-> !s1_lane && !s1_wb && !s1_fix);
+
+  // a scrub read with an error writes the beat back in the same cycle, poisoned when uncorrectable
+  a_scrub_write :
+  assert property (s2_valid && s2_scrub && s2_err && !s2_stale |->
+                   ram_en && ram_we && ram_addr == s2_row && write_poison == s2_poison);
+  a_scrub_clean :
+  assert property (s2_valid && s2_scrub && !s2_err && seq_active && seq_kind == KIND_SCRUB |->
+                   !(ram_en && ram_we && ram_addr == s2_row));
+  a_scrub_reported :
+  assert property (s2_valid && s2_scrub && s2_err |-> err_push && !fix_push);
+
+  // events follow the decoder, and fixup re-reads are not counted twice
+  a_evt_corr :
+  assert property (evt_corr == (s2_valid && !s2_fix && s2_corrected));
+  a_evt_uncorr :
+  assert property (evt_uncorr == (s2_valid && !s2_fix && s2_uncorrectable));
+  a_evt_error :
+  assert property (evt_corr || evt_uncorr |-> s2_err);
+
+endmodule
+
+bind yl2_data_sub yl2_data_sub_sva u_yl2_data_sub_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s1_valid(s1_valid),
+    .s1_scrub(s1_scrub),
+    .s1_lane(s1_lane),
+    .s1_wb(s1_wb),
+    .s1_fix(s1_fix),
+    .s2_valid(s2_valid),
+    .s2_scrub(s2_scrub),
+    .s2_err(s2_err),
+    .s2_stale(s2_stale),
+    .s2_poison(s2_poison),
+    .s2_fix(s2_fix),
+    .s2_corrected(s2_corrected),
+    .s2_uncorrectable(s2_uncorrectable),
+    .seq_kind(seq_kind),
+    .seq_active(seq_active),
+    .ram_en(ram_en),
+    .ram_we(ram_we),
+    .ram_addr(16'(ram_addr)),
+    .s2_row(16'(s2_row)),
+    .write_poison(write_poison),
+    .evt_corr(evt_corr),
+    .evt_uncorr(evt_uncorr),
+    .err_push(err_push),
+    .fix_push(fix_push)
 );

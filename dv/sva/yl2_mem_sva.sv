@@ -38,6 +38,13 @@ module yl2_mem_sva #(
     input logic               m_axi_rvalid,
     input logic               m_axi_rready,
     input logic               r_valid_q,
+    input logic               r_direct_q,
+    input logic [   ID_W-1:0] r_id_q,
+    input logic               r_beat_q,
+    input logic               store_out_q,
+    input logic [        2:0] credits_q,
+    input logic [(1<<ID_W)-1:0] held0,
+    input logic [(1<<ID_W)-1:0] held1,
     input logic               fwd_out_q,
     input logic               w_inflight_q,
     input logic [        1:0] w_count,
@@ -118,7 +125,13 @@ module yl2_mem_sva #(
 
   // buffer rules
   fill_sources_exclusive :
-  assert property (!(r_valid_q && fwd_out_q));
+  assert property ($onehot0({r_valid_q && r_direct_q, store_out_q, fwd_out_q}));
+
+  // fill store and the line buffer credits of yl2_data
+  fill_credit_range :
+  assert property (credits_q <= 3'd4);
+  store_place_free :
+  assert property (r_valid_q && !r_direct_q |-> !(r_beat_q ? held1[r_id_q] : held0[r_id_q]));
   w_queue_space :
   assert property (w_inflight_q |-> w_count < 2);
   single_forward_source :

@@ -6,6 +6,7 @@ module yl2_data #(
     rst_n,
     tp_dreq_valid_t4,
     tp_dreq_op_t4,
+    tp_dreq_line_t4,
     tp_dreq_set_t4,
     tp_dreq_way_t4,
     tp_dreq_data_t4,
@@ -28,6 +29,7 @@ module yl2_data #(
     ms_fill_gnt_hdr,
     ms_dreq_valid,
     dt_ms_ready,
+    ms_dreq_line,
     ms_dreq_set,
     ms_dreq_way,
     ms_dreq_gnt_hdr,
@@ -40,6 +42,7 @@ module yl2_data #(
     sn_sdata_forward,
     sn_sdata_gnt_hdr,
     dt_sdata_free,
+    dt_fill_free,
     dt_wb_valid,
     dt_wb_idx,
     dt_wb_beat,
@@ -52,10 +55,12 @@ module yl2_data #(
     dt_gntd_last,
     dt_err_valid,
     dt_err_uncorrectable,
-    dt_err_set,
+    dt_err_line,
     dt_err_way,
     dt_err_beat,
-    dt_err_syndrome
+    dt_err_syndrome,
+    dt_evt_corr,
+    dt_evt_uncorr
 );
 
   // the shared constants are included whole
@@ -70,6 +75,8 @@ module yl2_data #(
   localparam ROWS = SETS / YL2_SUBBANKS * YL2_WAYS * YL2_BEATS;
   localparam CODE_W = YL2_WORDS_PER_BEAT * YL2_WORD_CODE_W;
   localparam SUBS = YL2_SUBBANKS;
+  localparam EVT_W = $clog2(SUBS + 1);
+  localparam [2:0] OP_ATOMIC = 3'd3;
 
   // request queues
   localparam RQ_DEPTH = 12;
@@ -79,7 +86,7 @@ module yl2_data #(
   localparam [COUNT_W-1:0] HOLD_COUNT = RQ_DEPTH - HOLD_FREE;
 
   // line buffers, fills in the low entries and snoop data in the high ones
-  localparam LB_FILL = 4;
+  localparam LB_FILL = YL2_FILL_LINES;
   localparam LB_SNOOP = 4;
   localparam LB_LINES = LB_FILL + LB_SNOOP;
   localparam LB_BEATS = LB_LINES * YL2_BEATS;
@@ -92,7 +99,8 @@ module yl2_data #(
   input rst_n;
 
   input tp_dreq_valid_t4;
-  input [1:0] tp_dreq_op_t4;
+  input [2:0] tp_dreq_op_t4;
+  input [YL2_LINE_W-1:0] tp_dreq_line_t4;
   input [SW-1:0] tp_dreq_set_t4;
   input [YL2_WAY_W-1:0] tp_dreq_way_t4;
   input [YL2_LINE_DATA_W-1:0] tp_dreq_data_t4;
@@ -117,6 +125,7 @@ module yl2_data #(
 
   input ms_dreq_valid;
   output dt_ms_ready;
+  input [YL2_LINE_W-1:0] ms_dreq_line;
   input [SW-1:0] ms_dreq_set;
   input [YL2_WAY_W-1:0] ms_dreq_way;
   input [YL2_GNT_HDR_W-1:0] ms_dreq_gnt_hdr;
@@ -130,6 +139,7 @@ module yl2_data #(
   input sn_sdata_forward;
   input [YL2_GNT_HDR_W-1:0] sn_sdata_gnt_hdr;
   output reg dt_sdata_free;
+  output reg [1:0] dt_fill_free;
 
   output dt_wb_valid;
   output [YL2_WB_W-1:0] dt_wb_idx;
@@ -145,14 +155,17 @@ module yl2_data #(
 
   output reg dt_err_valid;
   output reg dt_err_uncorrectable;
-  output reg [SW-1:0] dt_err_set;
+  output reg [YL2_LINE_W-1:0] dt_err_line;
   output reg [YL2_WAY_W-1:0] dt_err_way;
   output reg dt_err_beat;
   output reg [YL2_WORD_CHECK_W-1:0] dt_err_syndrome;
+  output reg [EVT_W-1:0] dt_evt_corr;
+  output reg [EVT_W-1:0] dt_evt_uncorr;
 
   // sub-bank interface
   wire [SUBS-1:0] sub_push_valid;
-  wire [SUBS*2-1:0] sub_push_op;
+  wire [SUBS*3-1:0] sub_push_op;
+  wire [SUBS*YL2_LINE_W-1:0] sub_push_line;
   wire [SUBS*LOC_W-1:0] sub_push_loc;
   wire [SUBS*YL2_GNT_HDR_W-1:0] sub_push_hdr;
   wire [SUBS*LB_BEATS-1:0] sub_push_dep;
@@ -182,7 +195,10 @@ module yl2_data #(
   wire [SUBS-1:0] sub_wb_poison;
   wire [SUBS-1:0] sub_err_valid;
   wire [SUBS-1:0] sub_err_uncorrectable;
-  wire [SUBS*ROW_W-1:0] sub_err_row;
+  wire [SUBS*(YL2_WAY_W+1)-1:0] sub_err_way_beat;
+  wire [SUBS*YL2_LINE_W-1:0] sub_err_line;
+  wire [SUBS-1:0] sub_evt_corr;
+  wire [SUBS-1:0] sub_evt_uncorr;
   wire [SUBS*YL2_WORD_CHECK_W-1:0] sub_err_syndrome;
   wire [SUBS-1:0] sub_err_pop;
   wire [SUBS-1:0] sub_near_full;
@@ -229,7 +245,7 @@ module yl2_data #(
   // request inputs
   wire [1:0] tp_sub = tp_dreq_set_t4[1:0];
   wire [1:0] ms_sub = ms_dreq_set[1:0];
-  wire tp_push = tp_dreq_valid_t4 && ((AMO_EN != 0) || (tp_dreq_op_t4 != 2'd3));
+  wire tp_push = tp_dreq_valid_t4 && ((AMO_EN != 0) || (tp_dreq_op_t4 != OP_ATOMIC));
 
   genvar sub;
   generate
@@ -263,7 +279,8 @@ module yl2_data #(
       wire from_tp = tp_push && (tp_sub == sub);
       wire from_ms = ms_push && (ms_sub == sub);
       assign sub_push_valid[sub] = from_tp || from_ms;
-      assign sub_push_op[sub*2+:2] = from_tp ? tp_dreq_op_t4 : 2'd0;
+      assign sub_push_op[sub*3+:3] = from_tp ? tp_dreq_op_t4 : 3'd0;
+      assign sub_push_line[sub*YL2_LINE_W+:YL2_LINE_W] = from_tp ? tp_dreq_line_t4 : ms_dreq_line;
       assign sub_push_loc[sub*LOC_W+:LOC_W] = from_tp ? tp_loc : ms_loc;
       assign sub_push_hdr[sub*YL2_GNT_HDR_W+:YL2_GNT_HDR_W] = from_tp ? tp_dreq_gnt_hdr_t4 :
           ms_dreq_gnt_hdr;
@@ -451,19 +468,29 @@ module yl2_data #(
   end
   wire fwd_any = |fwd_ready;
 
-  // snoop line buffers are returned one per cycle, each with its own credit pulse
+  // line buffers are returned one fill and one snoop line per cycle, each with its credit
   reg [LB_LINES-1:0] line_free;
-  always @(*) begin : snoop_release
+  always @(*) begin : line_release
     integer e;
-    line_free = line_done & {{LB_SNOOP{1'b0}}, {LB_FILL{1'b1}}};
+    line_free = {LB_LINES{1'b0}};
     for (e = LB_LINES - 1; e >= LB_FILL; e = e - 1) begin
       if (line_done[e]) begin
         line_free[LB_LINES-1:LB_FILL] = {LB_SNOOP{1'b0}};
         line_free[e] = 1'b1;
       end
     end
+    for (e = LB_FILL - 1; e >= 0; e = e - 1) begin
+      if (line_done[e]) begin
+        line_free[LB_FILL-1:0] = {LB_FILL{1'b0}};
+        line_free[e] = 1'b1;
+      end
+    end
   end
   wire snoop_free_now = |line_free[LB_LINES-1:LB_FILL];
+
+  // a fill that takes no line buffer hands its credit back with its last beat
+  wire fill_free_now = |line_free[LB_FILL-1:0];
+  wire fill_pass_now = ms_fill_valid && !fill_take && ms_fill_beat;
 
   // grant lane
   reg lane_valid_q;
@@ -566,8 +593,10 @@ module yl2_data #(
         lb_dep_lb[s] <= {LB_BEATS{1'b0}};
       end
       dt_sdata_free <= 1'b0;
+      dt_fill_free <= 2'd0;
     end else begin
       dt_sdata_free <= snoop_free_now;
+      dt_fill_free <= {1'b0, fill_free_now} + {1'b0, fill_pass_now};
 
       // written beats and retired requests release their dependents
       lb_written <= lb_written | lb_done_now;
@@ -680,7 +709,7 @@ module yl2_data #(
   // error events, one per cycle
   wire err_arb_valid;
   wire [1:0] err_arb_idx;
-  wire [ROW_W-1:0] err_row = sub_err_row[err_arb_idx*ROW_W+:ROW_W];
+  wire [YL2_WAY_W:0] err_way_beat = sub_err_way_beat[err_arb_idx*(YL2_WAY_W+1)+:YL2_WAY_W+1];
 
   yl2_rr_arb #(
       .N(SUBS)
@@ -698,7 +727,7 @@ module yl2_data #(
     if (!rst_n) begin
       dt_err_valid <= 1'b0;
       dt_err_uncorrectable <= 1'b0;
-      dt_err_set <= {SW{1'b0}};
+      dt_err_line <= {YL2_LINE_W{1'b0}};
       dt_err_way <= {YL2_WAY_W{1'b0}};
       dt_err_beat <= 1'b0;
       dt_err_syndrome <= {YL2_WORD_CHECK_W{1'b0}};
@@ -706,11 +735,34 @@ module yl2_data #(
       dt_err_valid <= err_arb_valid;
       if (err_arb_valid) begin
         dt_err_uncorrectable <= sub_err_uncorrectable[err_arb_idx];
-        dt_err_set <= {err_row[ROW_W-1:YL2_WAY_W+1], err_arb_idx};
-        dt_err_way <= err_row[YL2_WAY_W:1];
-        dt_err_beat <= err_row[0];
+        dt_err_line <= sub_err_line[err_arb_idx*YL2_LINE_W+:YL2_LINE_W];
+        dt_err_way <= err_way_beat[YL2_WAY_W:1];
+        dt_err_beat <= err_way_beat[0];
         dt_err_syndrome <= sub_err_syndrome[err_arb_idx*YL2_WORD_CHECK_W+:YL2_WORD_CHECK_W];
       end
+    end
+  end
+
+  // error events of the cycle
+  reg [EVT_W-1:0] corr_count;
+  reg [EVT_W-1:0] uncorr_count;
+  always @(*) begin : event_count
+    integer k;
+    corr_count   = {EVT_W{1'b0}};
+    uncorr_count = {EVT_W{1'b0}};
+    for (k = 0; k < SUBS; k = k + 1) begin
+      corr_count   = corr_count + {{EVT_W - 1{1'b0}}, sub_evt_corr[k]};
+      uncorr_count = uncorr_count + {{EVT_W - 1{1'b0}}, sub_evt_uncorr[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_evt_corr   <= {EVT_W{1'b0}};
+      dt_evt_uncorr <= {EVT_W{1'b0}};
+    end else begin
+      dt_evt_corr   <= corr_count;
+      dt_evt_uncorr <= uncorr_count;
     end
   end
 
@@ -728,6 +780,7 @@ module yl2_data #(
           .DEPTH(ROWS)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en),
           .we   (ram_we),
           .addr (ram_addr),
@@ -744,7 +797,8 @@ module yl2_data #(
           .clk(clk),
           .rst_n(rst_n),
           .push_valid(sub_push_valid[sub]),
-          .push_op(sub_push_op[sub*2+:2]),
+          .push_op(sub_push_op[sub*3+:3]),
+          .push_line(sub_push_line[sub*YL2_LINE_W+:YL2_LINE_W]),
           .push_set_hi(sub_push_loc[sub*LOC_W+YL2_WAY_W+:SET_HI_W]),
           .push_way(sub_push_loc[sub*LOC_W+:YL2_WAY_W]),
           .push_data(tp_dreq_data_t4),
@@ -783,9 +837,12 @@ module yl2_data #(
           .wb_poison(sub_wb_poison[sub]),
           .err_valid(sub_err_valid[sub]),
           .err_uncorrectable(sub_err_uncorrectable[sub]),
-          .err_row(sub_err_row[sub*ROW_W+:ROW_W]),
+          .err_way_beat(sub_err_way_beat[sub*(YL2_WAY_W+1)+:YL2_WAY_W+1]),
+          .err_line(sub_err_line[sub*YL2_LINE_W+:YL2_LINE_W]),
           .err_syndrome(sub_err_syndrome[sub*YL2_WORD_CHECK_W+:YL2_WORD_CHECK_W]),
           .err_pop(sub_err_pop[sub]),
+          .evt_corr(sub_evt_corr[sub]),
+          .evt_uncorr(sub_evt_uncorr[sub]),
           .ram_en(ram_en),
           .ram_we(ram_we),
           .ram_addr(ram_addr),

@@ -8,6 +8,7 @@ module yl2_data_sub #(
     rst_n,
     push_valid,
     push_op,
+    push_line,
     push_set_hi,
     push_way,
     push_data,
@@ -46,9 +47,12 @@ module yl2_data_sub #(
     wb_poison,
     err_valid,
     err_uncorrectable,
-    err_row,
+    err_way_beat,
+    err_line,
     err_syndrome,
     err_pop,
+    evt_corr,
+    evt_uncorr,
     ram_en,
     ram_we,
     ram_addr,
@@ -80,20 +84,22 @@ module yl2_data_sub #(
   localparam ST_AMO_LSB = ST_SIZE_BIT + 1;
   localparam ST_WB_LSB = ST_AMO_LSB + YL2_AMO_W;
   localparam ST_HDR_LSB = ST_WB_LSB + YL2_WB_W;
-  localparam STORE_W = ST_HDR_LSB + YL2_GNT_HDR_W;
+  localparam ST_LINE_LSB = ST_HDR_LSB + YL2_GNT_HDR_W;
+  localparam STORE_W = ST_LINE_LSB + YL2_LINE_W;
 
   // error report and write-back queues
   localparam REPORT_DEPTH = 4;
   localparam REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam [REPORT_COUNT_W-1:0] REPORT_ROOM = REPORT_DEPTH - 2;
-  localparam ERR_W = 1 + YL2_WORD_CHECK_W + ROW_W;
+  localparam ERR_W = 1 + YL2_WORD_CHECK_W + YL2_LINE_W + YL2_WAY_W + 1;
 
   // operation kinds, the request ones equal the request opcode
   localparam [2:0] KIND_GRANT = 3'd0;
   localparam [2:0] KIND_VICTIM = 3'd1;
   localparam [2:0] KIND_WRITE = 3'd2;
   localparam [2:0] KIND_ATOMIC = 3'd3;
-  localparam [2:0] KIND_FIXUP = 3'd4;
+  localparam [2:0] KIND_SCRUB = 3'd4;
+  localparam [2:0] KIND_FIXUP = 3'd5;
 
   // write data sources
   localparam [1:0] SRC_LB = 2'd0;
@@ -102,7 +108,8 @@ module yl2_data_sub #(
   localparam [1:0] SRC_ALU = 2'd3;
 
   // step action fields
-  localparam ACT_W = 10;
+  localparam ACT_W = 11;
+  localparam A_SCRUB = 10;
   localparam A_READ = 9;
   localparam A_WRITE = 8;
   localparam A_BEAT = 7;
@@ -117,7 +124,8 @@ module yl2_data_sub #(
   input rst_n;
 
   input push_valid;
-  input [1:0] push_op;
+  input [2:0] push_op;
+  input [YL2_LINE_W-1:0] push_line;
   input [SET_HI_W-1:0] push_set_hi;
   input [YL2_WAY_W-1:0] push_way;
   input [YL2_LINE_DATA_W-1:0] push_data;
@@ -160,9 +168,12 @@ module yl2_data_sub #(
 
   output err_valid;
   output err_uncorrectable;
-  output [ROW_W-1:0] err_row;
+  output [YL2_WAY_W:0] err_way_beat;
+  output [YL2_LINE_W-1:0] err_line;
   output [YL2_WORD_CHECK_W-1:0] err_syndrome;
   input err_pop;
+  output evt_corr;
+  output evt_uncorr;
 
   output ram_en;
   output ram_we;
@@ -213,6 +224,16 @@ module yl2_data_sub #(
             step_action[A_SRC_LSB+:2] = SRC_MERGE;
           end
         end
+        KIND_SCRUB: begin
+          step_action[A_BEAT] = beat;
+          if (step < 3'd2) begin
+            step_action[A_READ]  = 1'b1;
+            step_action[A_SCRUB] = 1'b1;
+          end else if (step < 3'd4 && fix_write) begin
+            step_action[A_WRITE] = 1'b1;
+            step_action[A_SRC_LSB+:2] = SRC_MERGE;
+          end
+        end
         KIND_ATOMIC: begin
           if (step < 3'd2) begin
             step_action[A_READ] = 1'b1;
@@ -247,6 +268,7 @@ module yl2_data_sub #(
       case (kind)
         KIND_WRITE: last_step = part[1] ? 3'd3 : part[0] ? 3'd2 : 3'd1;
         KIND_ATOMIC: last_step = atomic_beat ? 3'd4 : 3'd3;
+        KIND_SCRUB: last_step = 3'd3;
         KIND_FIXUP: last_step = 3'd2;
         default: last_step = 3'd1;
       endcase
@@ -259,7 +281,7 @@ module yl2_data_sub #(
 
   // request queue
   reg [RQ_DEPTH-1:0] rq_valid;
-  reg [1:0] rq_op[0:RQ_DEPTH-1];
+  reg [2:0] rq_op[0:RQ_DEPTH-1];
   reg [LOC_W-1:0] rq_loc_q[0:RQ_DEPTH-1];
   reg [LB_BEATS-1:0] rq_dep[0:RQ_DEPTH-1];
   reg [RQ_W-1:0] rptr;
@@ -287,7 +309,9 @@ module yl2_data_sub #(
   reg s1_rmw;
   reg s1_alu;
   reg s1_fix;
+  reg s1_scrub;
   reg [ROW_W-1:0] s1_row;
+  reg [YL2_LINE_W-1:0] s1_line;
   reg [YL2_WB_W-1:0] s1_wb_idx;
 
   reg s2_valid;
@@ -295,11 +319,14 @@ module yl2_data_sub #(
   reg s2_rmw;
   reg s2_alu;
   reg s2_fix;
+  reg s2_scrub;
   reg [ROW_W-1:0] s2_row;
+  reg [YL2_LINE_W-1:0] s2_line;
   reg [YL2_WB_W-1:0] s2_wb_idx;
   reg [YL2_DATA_W-1:0] s2_data;
   reg s2_poison;
   reg s2_err;
+  reg s2_corrected;
   reg s2_uncorrectable;
   reg [YL2_WORD_CHECK_W-1:0] s2_syndrome;
   reg s2_stale;
@@ -307,7 +334,7 @@ module yl2_data_sub #(
   // head of the queue and its stored fields
   wire [STORE_W-1:0] store_rdata;
   wire head_valid = rq_valid[rptr];
-  wire [1:0] head_op = rq_op[rptr];
+  wire [2:0] head_op = rq_op[rptr];
   wire [LOC_W-1:0] head_loc = rq_loc_q[rptr];
   wire head_clear = (rq_dep[rptr] == {LB_BEATS{1'b0}});
   wire [YL2_LINE_DATA_W-1:0] head_data = store_rdata[YL2_LINE_DATA_W-1:0];
@@ -320,6 +347,7 @@ module yl2_data_sub #(
   wire [YL2_AMO_W-1:0] head_amo_op = store_rdata[ST_AMO_LSB+:YL2_AMO_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [YL2_WB_W-1:0] head_wb_idx = store_rdata[ST_WB_LSB+:YL2_WB_W];
+  wire [YL2_LINE_W-1:0] head_line = store_rdata[ST_LINE_LSB+:YL2_LINE_W];
 
   assign head_hdr = store_rdata[ST_HDR_LSB+:YL2_GNT_HDR_W];
 
@@ -360,12 +388,12 @@ module yl2_data_sub #(
   wire idle = !seq_active && (!lb_req || (rq_urgent && !urgent_turn_q));
   wire fix_start = idle && fix_out_valid;
   wire rq_ready = idle && !fix_out_valid && head_valid && head_clear && report_room;
-  wire head_lane = (head_op == KIND_GRANT[1:0]) || (head_op == KIND_ATOMIC[1:0]);
-  wire head_victim = (head_op == KIND_VICTIM[1:0]);
+  wire head_lane = (head_op == KIND_GRANT) || (head_op == KIND_ATOMIC);
+  wire head_victim = (head_op == KIND_VICTIM);
   assign lane_req = rq_ready && head_lane;
   assign wb_req   = rq_ready && head_victim;
   wire rq_start = rq_ready && ((head_lane && lane_grant) || (head_victim && wb_grant) ||
-      (head_op == KIND_WRITE[1:0]));
+      (head_op == KIND_WRITE) || (head_op == KIND_SCRUB));
   wire start = fix_start || rq_start;
   assign lb_take = lb_req && !cont && !start;
 
@@ -375,7 +403,7 @@ module yl2_data_sub #(
     else if (lb_take) urgent_turn_q <= 1'b0;
   end
 
-  wire [2:0] start_kind = fix_start ? KIND_FIXUP : {1'b0, head_op};
+  wire [2:0] start_kind = fix_start ? KIND_FIXUP : head_op;
   wire [LOC_W-1:0] start_loc = fix_start ? fix_out_row[ROW_W-1:1] : head_loc;
   wire start_fix_beat = fix_out_row[0];
   wire start_atomic_beat = head_offset[YL2_OFFSET_W-1];
@@ -403,7 +431,7 @@ module yl2_data_sub #(
       wptr <= {RQ_W{1'b0}};
       count_q <= {COUNT_W{1'b0}};
       for (i = 0; i < RQ_DEPTH; i = i + 1) begin
-        rq_op[i] <= 2'd0;
+        rq_op[i] <= KIND_GRANT;
         rq_loc_q[i] <= {LOC_W{1'b0}};
         rq_dep[i] <= {LB_BEATS{1'b0}};
       end
@@ -444,12 +472,14 @@ module yl2_data_sub #(
       .DEPTH(RQ_DEPTH)
   ) u_store (
       .clk(clk),
+      .rst_n(rst_n),
       .ren(1'b1),
       .raddr(rq_pop ? rptr_next : rptr),
       .rdata(store_rdata),
       .wen(push_valid),
       .waddr(wptr),
       .wdata({
+        push_line,
         push_hdr,
         push_wb_idx,
         push_amo_op,
@@ -581,6 +611,7 @@ module yl2_data_sub #(
 
   wire beat_poison = |(word_poison | word_double);
   wire beat_err = |(word_single | word_double);
+  wire beat_corrected = |word_single;
   wire beat_uncorrectable = |word_double;
 
   // report the syndrome of the first uncorrectable word, else the first corrected one
@@ -617,13 +648,16 @@ module yl2_data_sub #(
       s1_rmw <= 1'b0;
       s1_alu <= 1'b0;
       s1_fix <= 1'b0;
+      s1_scrub <= 1'b0;
       s2_valid <= 1'b0;
       s2_wb <= 1'b0;
       s2_rmw <= 1'b0;
       s2_alu <= 1'b0;
       s2_fix <= 1'b0;
+      s2_scrub <= 1'b0;
       s2_poison <= 1'b0;
       s2_err <= 1'b0;
+      s2_corrected <= 1'b0;
       s2_uncorrectable <= 1'b0;
       s2_stale <= 1'b0;
     end else begin
@@ -633,13 +667,16 @@ module yl2_data_sub #(
       s1_rmw <= access_read && action[A_RMW];
       s1_alu <= access_read && action[A_ALU];
       s1_fix <= access_read && action[A_FIX];
+      s1_scrub <= access_read && action[A_SCRUB];
       s2_valid <= s1_valid;
       s2_wb <= s1_wb;
       s2_rmw <= s1_rmw;
       s2_alu <= s1_alu;
       s2_fix <= s1_fix;
+      s2_scrub <= s1_scrub;
       s2_poison <= s1_valid && beat_poison;
       s2_err <= s1_valid && beat_err;
+      s2_corrected <= s1_valid && beat_corrected;
       s2_uncorrectable <= s1_valid && beat_uncorrectable;
       s2_stale <= s1_valid && access_write && (access_row == s1_row);
     end
@@ -650,9 +687,11 @@ module yl2_data_sub #(
     if (access_read) begin
       s1_row <= access_row;
       s1_wb_idx <= head_wb_idx;
+      s1_line <= head_line;
     end
     if (s1_valid) begin
       s2_row <= s1_row;
+      s2_line <= s1_line;
       s2_wb_idx <= s1_wb_idx;
       s2_data <= corrected;
       s2_syndrome <= beat_syndrome;
@@ -712,7 +751,11 @@ module yl2_data_sub #(
 
   // error reports and write-backs
   wire err_push = s2_valid && s2_err && !s2_fix;
-  wire fix_push = err_push && !s2_rmw && !(s2_alu && !s2_poison);
+  wire fix_push = err_push && !s2_rmw && !s2_scrub && !(s2_alu && !s2_poison);
+
+  // fixup re-reads are not counted again
+  assign evt_corr = s2_valid && !s2_fix && s2_corrected;
+  assign evt_uncorr = s2_valid && !s2_fix && s2_uncorrectable;
 
   yl2_fifo #(
       .WIDTH(ERR_W),
@@ -722,10 +765,10 @@ module yl2_data_sub #(
       .rst_n(rst_n),
       .in_valid(err_push),
       .in_ready(err_in_ready),
-      .in_data({s2_uncorrectable, s2_syndrome, s2_row}),
+      .in_data({s2_uncorrectable, s2_syndrome, s2_line, s2_row[YL2_WAY_W:0]}),
       .out_valid(err_valid),
       .out_ready(err_pop),
-      .out_data({err_uncorrectable, err_syndrome, err_row}),
+      .out_data({err_uncorrectable, err_syndrome, err_line, err_way_beat}),
       .count(err_count)
   );
 

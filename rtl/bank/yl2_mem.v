@@ -5,10 +5,12 @@ module yl2_mem (
     mm_wb_avail,
     mm_wb_free_idx,
     mm_wb_freed,
+    mm_wb_freed_idx,
     tp_wb_alloc_t3,
     tp_wb_line_t3,
     tp_wb_array_t3,
     tp_wb_wait_t3,
+    tp_wb_poison_t3,
     ms_rd_valid,
     mm_rd_ready,
     ms_rd_id,
@@ -18,6 +20,7 @@ module yl2_mem (
     mm_fill_beat,
     mm_fill_data,
     mm_fill_poison,
+    dt_fill_free,
     ms_wb_release_valid,
     ms_wb_release_idx,
     dt_wb_valid,
@@ -82,6 +85,8 @@ module yl2_mem (
   localparam ENTRIES = YL2_WB_ENTRIES;
   localparam BEAT_W = YL2_DATA_W + 1;
   localparam READ_IDS = 1 << YL2_MEM_ID_W;
+  localparam CREDIT_W = $clog2(YL2_FILL_LINES + 1);
+  localparam [CREDIT_W-1:0] CREDITS = YL2_FILL_LINES;
   localparam [3:0] ERR_KIND_WRITE = 4'd4;
   localparam [3:0] ERR_KIND_READ = 4'd5;
 
@@ -92,10 +97,12 @@ module yl2_mem (
   output mm_wb_avail;
   output reg [YL2_WB_W-1:0] mm_wb_free_idx;
   output mm_wb_freed;
+  output reg [YL2_WB_W-1:0] mm_wb_freed_idx;
   input tp_wb_alloc_t3;
   input [YL2_LINE_W-1:0] tp_wb_line_t3;
   input tp_wb_array_t3;
   input tp_wb_wait_t3;
+  input tp_wb_poison_t3;
 
   input ms_rd_valid;
   output mm_rd_ready;
@@ -106,6 +113,7 @@ module yl2_mem (
   output mm_fill_beat;
   output [YL2_DATA_W-1:0] mm_fill_data;
   output mm_fill_poison;
+  input [1:0] dt_fill_free;
   input ms_wb_release_valid;
   input [YL2_WB_W-1:0] ms_wb_release_idx;
 
@@ -174,6 +182,7 @@ module yl2_mem (
   reg [ENTRIES-1:0] wb_snoop_beat1;
   reg [ENTRIES-1:0] wb_issued;
   reg [ENTRIES-1:0] wb_done;
+  reg [ENTRIES-1:0] wb_poison;
   reg [YL2_LINE_W-1:0] wb_line[0:ENTRIES-1];
   // older entries of the same line that have not been freed yet
   reg [ENTRIES-1:0] wb_after[0:ENTRIES-1];
@@ -203,7 +212,8 @@ module yl2_mem (
   wire [ENTRIES-1:0] superseded;
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] read_match;
-  wire [ENTRIES-1:0] free;
+  wire [ENTRIES-1:0] freeable;
+  reg [ENTRIES-1:0] free;
 
   genvar entry;
   genvar newer;
@@ -215,9 +225,9 @@ module yl2_mem (
       end
       assign superseded[entry] = |newer_with_data;
       assign write_ready[entry] = wb_valid[entry] && !wb_issued[entry] && data_complete[entry] &&
-          has_data[entry] && cleared[entry] && !(|wb_after[entry]);
+          (has_data[entry] || wb_poison[entry]) && cleared[entry] && !(|wb_after[entry]);
       assign drop[entry] = wb_valid[entry] && wb_wait[entry] && wb_released[entry] &&
-          !has_data[entry] && !wb_issued[entry];
+          !has_data[entry] && !wb_poison[entry] && !wb_issued[entry];
       assign free_on_b[entry] = wb_valid[entry] && wb_done[entry] &&
           !(fwd_active && fwd_idx == entry);
       assign alloc_match[entry] = wb_valid[entry] && (wb_line[entry] == tp_wb_line_t3);
@@ -225,7 +235,23 @@ module yl2_mem (
     end
   endgenerate
 
-  assign free = drop | free_on_b;
+  assign freeable = drop | free_on_b;
+
+  // One entry is freed per cycle, the lowest, so that the freed index is exact.
+  // The others stay freeable and follow in later cycles.
+  always @(*) begin : lowest_freeable
+    integer i;
+
+    free = {ENTRIES{1'b0}};
+    mm_wb_freed_idx = {YL2_WB_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (freeable[i]) begin
+        free = {ENTRIES{1'b0}};
+        free[i] = 1'b1;
+        mm_wb_freed_idx = i[YL2_WB_W-1:0];
+      end
+    end
+  end
 
   // lowest free entry
   always @(*) begin : lowest_free
@@ -273,7 +299,8 @@ module yl2_mem (
   end
 
   wire ar_in_ready;
-  wire fwd_start = rq_valid && forward && source_complete && !fwd_active;
+  wire fwd_credit;
+  wire fwd_start = rq_valid && forward && source_complete && !fwd_active && fwd_credit;
   wire ar_push = rq_valid && !forward && ar_in_ready;
   assign rq_ready = fwd_start || ar_push;
 
@@ -300,8 +327,11 @@ module yl2_mem (
   reg [YL2_MEM_ID_W-1:0] fwd_out_id_q;
   reg fwd_out_beat_q;
   reg use_snoop_q;
+  reg read_poison_q;
+  reg read_empty_q;
 
-  wire fwd_read = fwd_active && !m_axi_rvalid;
+  wire slot_taken;
+  wire fwd_read = fwd_active && !slot_taken;
   wire w_space = ({1'b0, w_count} + {2'b00, w_inflight_q}) < 3'd2;
   wire w_read = !fwd_read && wr_active && w_space;
   wire buffer_ren = fwd_read || w_read;
@@ -317,6 +347,7 @@ module yl2_mem (
       .DEPTH(2 * ENTRIES)
   ) u_array_copy_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (buffer_ren),
       .raddr({read_idx, read_beat}),
       .rdata(array_copy),
@@ -331,6 +362,7 @@ module yl2_mem (
       .DEPTH(2 * ENTRIES)
   ) u_snoop_copy_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (buffer_ren),
       .raddr({read_idx, read_beat}),
       .rdata(snoop_copy),
@@ -340,7 +372,10 @@ module yl2_mem (
       .wmask({BEAT_W{1'b1}})
   );
 
-  wire [BEAT_W-1:0] buffer_beat = use_snoop_q ? snoop_copy : array_copy;
+  // a poisoned entry that received no copy is written as zeros
+  wire [BEAT_W-1:0] copy_beat = use_snoop_q ? snoop_copy : array_copy;
+  wire [BEAT_W-1:0] buffer_beat = read_empty_q ? {1'b1, {YL2_DATA_W{1'b0}}} :
+      {copy_beat[YL2_DATA_W] || read_poison_q, copy_beat[YL2_DATA_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,6 +390,8 @@ module yl2_mem (
   always @(posedge clk) begin
     if (buffer_ren) begin
       use_snoop_q    <= read_snoop;
+      read_poison_q  <= wb_poison[read_idx];
+      read_empty_q   <= !has_data[read_idx];
       w_last_q       <= read_beat;
       fwd_out_id_q   <= fwd_id;
       fwd_out_beat_q <= read_beat;
@@ -429,8 +466,13 @@ module yl2_mem (
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
-  // read data, registered once and merged with forwarded beats
+  // read data
+  // A fill takes one of the line buffers in yl2_data from its first beat to
+  // its last, and those buffers are credited here. Every R beat is also
+  // written to a store with one place per read ID, so a beat that finds no
+  // credit or no free output waits there while rready stays high.
   reg r_valid_q;
+  reg r_direct_q;
   reg [YL2_MEM_ID_W-1:0] r_id_q;
   reg r_beat_q;
   reg [YL2_DATA_W-1:0] r_data_q;
@@ -439,13 +481,113 @@ module yl2_mem (
   wire r_take = m_axi_rvalid && m_axi_rready;
   wire r_error = m_axi_rresp[1];
 
+  reg [CREDIT_W-1:0] credits_q;
+  reg [READ_IDS-1:0] released;
+  reg [READ_IDS-1:0] held0;
+  reg [READ_IDS-1:0] held1;
+  wire [READ_IDS-1:0] waiting = held0 & ~released;
+  wire credit_free = credits_q != {CREDIT_W{1'b0}};
+
+  // output slot of the next cycle: direct beat, then store beat, then forward
+  wire direct_next = r_take && released[m_axi_rid] && m_axi_rlast;
+  wire direct_first = r_take && !m_axi_rlast && credit_free && !(|waiting);
+  wire direct = direct_next || direct_first;
+
+  reg [YL2_MEM_ID_W-1:0] next_id;
+  always @(*) begin : next_held
+    integer i;
+
+    next_id = {YL2_MEM_ID_W{1'b0}};
+    for (i = READ_IDS - 1; i >= 0; i = i - 1) begin
+      if (held1[i] && released[i]) next_id = i[YL2_MEM_ID_W-1:0];
+    end
+  end
+  wire store_next = !direct && |(held1 & released);
+
+  wire start_valid;
+  wire [YL2_MEM_ID_W-1:0] start_id;
+  wire store_first = !direct && !store_next && !fwd_active && start_valid && credit_free;
+
+  yl2_rr_arb #(
+      .N(READ_IDS)
+  ) u_store_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (waiting),
+      .advance    (store_first),
+      .grant      (),
+      .grant_valid(start_valid),
+      .grant_idx  (start_id)
+  );
+
+  wire store_read = store_next || store_first;
+  wire [YL2_MEM_ID_W-1:0] store_id = store_next ? next_id : start_id;
+  wire store_beat = store_next;
+  assign slot_taken = direct || store_next;
+  assign fwd_credit = credit_free && !direct_first && !store_first && !(|waiting);
+
+  wire credit_take = direct_first || store_first || fwd_start;
+  wire [CREDIT_W-1:0] credits_next = credits_q - {{CREDIT_W - 1{1'b0}}, credit_take} +
+      {{CREDIT_W - 2{1'b0}}, dt_fill_free};
+
+  wire [BEAT_W-1:0] store_rdata;
+  reg store_out_q;
+  reg [YL2_MEM_ID_W-1:0] store_out_id_q;
+  reg store_out_beat_q;
+
+  yl2_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2 * READ_IDS)
+  ) u_fill_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (store_read),
+      .raddr({store_id, store_beat}),
+      .rdata(store_rdata),
+      .wen  (r_valid_q && !r_direct_q),
+      .waddr({r_id_q, r_beat_q}),
+      .wdata({r_poison_q, r_data_q}),
+      .wmask({BEAT_W{1'b1}})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
+      r_direct_q <= 1'b0;
       r_error_q <= 1'b0;
+      store_out_q <= 1'b0;
+      store_out_id_q <= {YL2_MEM_ID_W{1'b0}};
+      store_out_beat_q <= 1'b0;
+      credits_q <= CREDITS;
+      released <= {READ_IDS{1'b0}};
+      held0 <= {READ_IDS{1'b0}};
+      held1 <= {READ_IDS{1'b0}};
     end else begin
       r_valid_q <= r_take;
+      r_direct_q <= direct;
       r_error_q <= r_take && r_error;
+      store_out_q <= store_read;
+      if (store_read) begin
+        store_out_id_q <= store_id;
+        store_out_beat_q <= store_beat;
+      end
+      credits_q <= credits_next;
+
+      // held beats
+      if (r_valid_q && !r_direct_q) begin
+        if (r_beat_q) held1[r_id_q] <= 1'b1;
+        else held0[r_id_q] <= 1'b1;
+      end
+      if (store_read) begin
+        if (store_beat) held1[store_id] <= 1'b0;
+        else held0[store_id] <= 1'b0;
+      end
+
+      // a line keeps its credit until its last beat is out
+      if (direct_first) released[m_axi_rid] <= 1'b1;
+      if (store_first) released[start_id] <= 1'b1;
+      if (r_valid_q && r_direct_q && r_beat_q) released[r_id_q] <= 1'b0;
+      if (store_out_q && store_out_beat_q) released[store_out_id_q] <= 1'b0;
     end
   end
 
@@ -458,12 +600,16 @@ module yl2_mem (
     end
   end
 
-  assign m_axi_rready   = running_q;
-  assign mm_fill_valid  = r_valid_q || fwd_out_q;
-  assign mm_fill_id     = r_valid_q ? r_id_q : fwd_out_id_q;
-  assign mm_fill_beat   = r_valid_q ? r_beat_q : fwd_out_beat_q;
-  assign mm_fill_data   = r_valid_q ? r_data_q : buffer_beat[YL2_DATA_W-1:0];
-  assign mm_fill_poison = r_valid_q ? r_poison_q : buffer_beat[YL2_DATA_W];
+  wire fill_direct = r_valid_q && r_direct_q;
+
+  assign m_axi_rready = running_q;
+  assign mm_fill_valid = fill_direct || store_out_q || fwd_out_q;
+  assign mm_fill_id = fill_direct ? r_id_q : store_out_q ? store_out_id_q : fwd_out_id_q;
+  assign mm_fill_beat = fill_direct ? r_beat_q : store_out_q ? store_out_beat_q : fwd_out_beat_q;
+  assign mm_fill_data = fill_direct ? r_data_q : store_out_q ? store_rdata[YL2_DATA_W-1:0] :
+      buffer_beat[YL2_DATA_W-1:0];
+  assign mm_fill_poison = fill_direct ? r_poison_q : store_out_q ? store_rdata[YL2_DATA_W] :
+      buffer_beat[YL2_DATA_W];
 
   // line of every read in flight, for the error log
   wire [YL2_LINE_W-1:0] r_error_line;
@@ -473,6 +619,7 @@ module yl2_mem (
       .DEPTH(READ_IDS)
   ) u_read_lines (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (r_take),
       .raddr(m_axi_rid),
       .rdata(r_error_line),
@@ -563,6 +710,7 @@ module yl2_mem (
       wb_snoop_beat1 <= {ENTRIES{1'b0}};
       wb_issued      <= {ENTRIES{1'b0}};
       wb_done        <= {ENTRIES{1'b0}};
+      wb_poison      <= {ENTRIES{1'b0}};
       for (k = 0; k < ENTRIES; k = k + 1) begin
         wb_after[k] <= {ENTRIES{1'b0}};
       end
@@ -583,6 +731,7 @@ module yl2_mem (
         wb_snoop_beat1[mm_wb_free_idx] <= 1'b0;
         wb_issued[mm_wb_free_idx]      <= 1'b0;
         wb_done[mm_wb_free_idx]        <= 1'b0;
+        wb_poison[mm_wb_free_idx]      <= tp_wb_poison_t3;
         wb_after[mm_wb_free_idx]       <= alloc_match & ~free;
       end
 

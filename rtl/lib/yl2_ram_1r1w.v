@@ -3,6 +3,7 @@ module yl2_ram_1r1w #(
     parameter DEPTH = 128
 ) (
     input                      clk,
+    input                      rst_n,
     input                      ren,
     input  [$clog2(DEPTH)-1:0] raddr,
     output [        WIDTH-1:0] rdata,
@@ -35,11 +36,13 @@ module yl2_ram_1r1w #(
   reg [WIDTH-1:0] bypass_mask_q;
   reg [WIDTH-1:0] bypass_data_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bypass_mask_q <= {WIDTH{1'b0}};
+    else if (ren) bypass_mask_q <= (wen && waddr == raddr) ? wmask : {WIDTH{1'b0}};
+  end
+
   always @(posedge clk) begin
-    if (ren) begin
-      bypass_mask_q <= (wen && waddr == raddr) ? wmask : {WIDTH{1'b0}};
-      bypass_data_q <= wdata;
-    end
+    if (ren) bypass_data_q <= wdata;
   end
 
   assign rdata = (array_rdata & ~bypass_mask_q) | (bypass_data_q & bypass_mask_q);
@@ -132,9 +135,17 @@ module yl2_ram_1r1w #(
       wire [COLS*TILE_W-1:0] selected = tile_rdata[sel_q*COLS*TILE_W+:COLS*TILE_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+          sel_q  <= {SEL_W{1'b0}};
+        end else begin
+          read_q <= ren;
+          if (ren) sel_q <= read_row;
+        end
+      end
+
       always @(posedge clk) begin
-        read_q <= ren;
-        if (ren) sel_q <= read_row;
         hold_q <= array_rdata;
       end
 

@@ -3,6 +3,7 @@ module yl2_ram_sp #(
     parameter DEPTH = 2048
 ) (
     input                      clk,
+    input                      rst_n,
     input                      en,
     input                      we,
     input  [$clog2(DEPTH)-1:0] addr,
@@ -11,6 +12,10 @@ module yl2_ram_sp #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
+  // only the macro branch has control flops
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire reset_unused = rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
 `ifdef YL2_SYNTH
   localparam FLOP_BITS_MAX = 4096;
   localparam USE_MACRO = (WIDTH * DEPTH > FLOP_BITS_MAX);
@@ -98,9 +103,17 @@ module yl2_ram_sp #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [      WIDTH-1:0] rdata_now = read_q ? selected[WIDTH-1:0] : hold_q;
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+          sel_q  <= {SEL_W{1'b0}};
+        end else begin
+          read_q <= en && !we;
+          if (en && !we) sel_q <= row_sel;
+        end
+      end
+
       always @(posedge clk) begin
-        read_q <= en && !we;
-        if (en && !we) sel_q <= row_sel;
         hold_q <= rdata_now;
       end
 

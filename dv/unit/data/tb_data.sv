@@ -65,6 +65,8 @@ module tb_data;
   logic [3:0] dt_err_way;
   logic dt_err_beat;
   logic [6:0] dt_err_syndrome;
+  logic [39-SW:0] dt_err_line_high;
+  logic [1:0] dt_err_line_bank;
 
   yl2_data #(
       .SETS  (SETS),
@@ -73,7 +75,8 @@ module tb_data;
       .clk(clk),
       .rst_n(rst_n),
       .tp_dreq_valid_t4(tp_dreq_valid_t4),
-      .tp_dreq_op_t4(tp_dreq_op_t4),
+      .tp_dreq_op_t4({1'b0, tp_dreq_op_t4}),
+      .tp_dreq_line_t4(42'({tp_dreq_set_t4, 2'b00})),
       .tp_dreq_set_t4(tp_dreq_set_t4),
       .tp_dreq_way_t4(tp_dreq_way_t4),
       .tp_dreq_data_t4(tp_dreq_data_t4),
@@ -96,6 +99,7 @@ module tb_data;
       .ms_fill_gnt_hdr(ms_fill_gnt_hdr),
       .ms_dreq_valid(ms_dreq_valid),
       .dt_ms_ready(dt_ms_ready),
+      .ms_dreq_line(42'({ms_dreq_set, 2'b00})),
       .ms_dreq_set(ms_dreq_set),
       .ms_dreq_way(ms_dreq_way),
       .ms_dreq_gnt_hdr(ms_dreq_gnt_hdr),
@@ -108,6 +112,7 @@ module tb_data;
       .sn_sdata_forward(sn_sdata_forward),
       .sn_sdata_gnt_hdr(sn_sdata_gnt_hdr),
       .dt_sdata_free(dt_sdata_free),
+      .dt_fill_free(),
       .dt_wb_valid(dt_wb_valid),
       .dt_wb_idx(dt_wb_idx),
       .dt_wb_beat(dt_wb_beat),
@@ -120,10 +125,12 @@ module tb_data;
       .dt_gntd_last(dt_gntd_last),
       .dt_err_valid(dt_err_valid),
       .dt_err_uncorrectable(dt_err_uncorrectable),
-      .dt_err_set(dt_err_set),
+      .dt_err_line({dt_err_line_high, dt_err_set, dt_err_line_bank}),
       .dt_err_way(dt_err_way),
       .dt_err_beat(dt_err_beat),
-      .dt_err_syndrome(dt_err_syndrome)
+      .dt_err_syndrome(dt_err_syndrome),
+      .dt_evt_corr(),
+      .dt_evt_uncorr()
   );
 
   initial clk = 1'b0;

@@ -26,6 +26,7 @@ module ram_sp_case #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
+      .rst_n(1'b1),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -181,6 +182,7 @@ module ram_1r1w_case #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
+      .rst_n(1'b1),
       .ren  (ren),
       .raddr(raddr),
       .rdata(rdata),
