@@ -172,6 +172,17 @@ module yl2_mshr_sva #(
   snp_has_targets :
   assert property (ms_snp_valid |-> ms_snp_targets != 8'd0);
 
+  // a completion write reaches the array within the queue bound of the architecture
+  localparam int CMP_BOUND = 25;
+
+  generate
+    for (genvar e = 0; e < N; e++) begin : g_bound
+      cmp_written_in_bound :
+      assert property (ms_cmp_valid && tp_cmp_ready && ms_cmp_idx == e |->
+                       ##[1:CMP_BOUND] (tp_cmp_done_valid && tp_cmp_done_idx == e));
+    end
+  endgenerate
+
 endmodule
 
 bind yl2_mshr yl2_mshr_sva #(.SETS(SETS)) u_mshr_sva (.*);

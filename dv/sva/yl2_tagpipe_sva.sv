@@ -42,12 +42,22 @@ module yl2_tagpipe_sva (
     input        tp_wb_alloc_t3,
     input        mm_wb_avail,
     input        dreq_valid_t3,
-    input [ 1:0] dreq_op_t3,
+    input [ 2:0] dreq_op_t3,
     input        gntn_valid_t3,
     input        tp_dreq_valid_t4,
-    input [ 1:0] tp_dreq_op_t4,
+    input [ 2:0] tp_dreq_op_t4,
     input        tp_gnt_issue_valid_t4,
-    input        bk_gntn_valid
+    input        bk_gntn_valid,
+    input        pick_enable_t0,
+    input        inq_valid_t0,
+    input        svc_valid_t0,
+    input        svc_force_t0,
+    input        svc_pick_t0,
+    input        t1_service,
+    input        t1_took_gntd,
+    input        t1_took_gntn,
+    input        t3_service,
+    input        done_valid_t3
 );
 
   localparam [1:0] ACT_PARK = 2'd1;
@@ -119,11 +129,11 @@ module yl2_tagpipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n) t3_valid |-> done_action_t3 != 2'd3);
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(gntn_valid_t3 && dreq_valid_t3 && (dreq_op_t3 == 2'd0 || dreq_op_t3 == 2'd3)));
+      !(gntn_valid_t3 && dreq_valid_t3 && (dreq_op_t3 == 3'd0 || dreq_op_t3 == 3'd3)));
   a_park_no_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       t3_valid && done_action_t3 == ACT_PARK |-> !gntn_valid_t3 &&
-      !(dreq_valid_t3 && (dreq_op_t3 == 2'd0 || dreq_op_t3 == 2'd3)));
+      !(dreq_valid_t3 && (dreq_op_t3 == 3'd0 || dreq_op_t3 == 3'd3)));
 
   // no lookup acts on a line an entry holds
   a_held_line :
@@ -145,11 +155,29 @@ module yl2_tagpipe_sva (
   // grant issue count matches the grants leaving T4
   a_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3) |->
+      tp_dreq_valid_t4 && (tp_dreq_op_t4 == 3'd0 || tp_dreq_op_t4 == 3'd3) |->
       tp_gnt_issue_valid_t4);
   a_issue_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_gnt_issue_valid_t4 |-> bk_gntn_valid || tp_dreq_valid_t4);
+
+  // maintenance, flush and scrub lookups
+  a_svc_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(svc_pick_t0 && inq_valid_t0));
+  a_svc_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svc_force_t0 && pick_enable_t0 |-> svc_pick_t0);
+  a_svc_sixteen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not ((svc_valid_t0 && pick_enable_t0 && !svc_pick_t0) [*16]));
+  a_svc_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) t1_service |-> !t1_took_gntd && !t1_took_gntn);
+  a_svc_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_t3 |-> !t3_service);
+  a_svc_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t3_valid && t3_service |-> !gntn_valid_t3 &&
+      !(dreq_valid_t3 && (dreq_op_t3 == 3'd0 || dreq_op_t3 == 3'd3)));
 
 endmodule
 

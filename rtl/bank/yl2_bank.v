@@ -1,5 +1,6 @@
 module yl2_bank #(
     parameter SETS    = 512,
+    parameter BANK    = 0,
     parameter PART_EN = 1,
     parameter AMO_EN  = 1
 ) (
@@ -55,6 +56,21 @@ module yl2_bank #(
     output reg [47:0] bk_err_addr,
     output reg [ 3:0] bk_err_way,
     output reg [ 7:0] bk_err_syndrome,
+    output reg        bk_err_beat,
+
+    // maintenance, flush and scrub
+    input                     cs_mnt_valid,
+    output                    bk_mnt_ready,
+    input  [             2:0] cs_mnt_op,
+    input                     cs_mnt_by_way,
+    input  [            47:0] cs_mnt_addr,
+    input  [$clog2(SETS)-1:0] cs_mnt_set,
+    input  [             3:0] cs_mnt_way,
+    output                    bk_mnt_done,
+    input                     cs_flush_start,
+    output                    bk_flush_done,
+    input                     cs_scrub_tick,
+    output [          15*3-1:0] bk_event,
 
     // memory master
     output [  4:0] m_axi_awid,
@@ -179,10 +195,12 @@ module yl2_bank #(
   wire [47:0] tp_err_addr;
   wire [ 3:0] tp_err_way;
   wire [ 7:0] tp_err_syndrome;
+  wire [14:0] tp_event;
 
   // data requests
   wire                       tp_dreq_valid_t4;
-  wire [                1:0] tp_dreq_op_t4;
+  wire [                2:0] tp_dreq_op_t4;
+  wire [     YL2_LINE_W-1:0] tp_dreq_line_t4;
   wire [             SW-1:0] tp_dreq_set_t4;
   wire [      YL2_WAY_W-1:0] tp_dreq_way_t4;
   wire [YL2_LINE_DATA_W-1:0] tp_dreq_data_t4;
@@ -202,6 +220,7 @@ module yl2_bank #(
   wire [YL2_LINE_W-1:0] tp_wb_line_t3;
   wire                  tp_wb_array_t3;
   wire                  tp_wb_wait_t3;
+  wire                  tp_wb_poison_t3;
   wire                  mm_wb_freed;
 
   // memory reads and fills
@@ -265,6 +284,7 @@ module yl2_bank #(
   wire                     sn_sdata_forward;
   wire [YL2_GNT_HDR_W-1:0] sn_sdata_gnt_hdr;
   wire                     dt_sdata_free;
+  wire [              1:0] dt_fill_free;
   wire                     sn_wb_valid;
   wire [     YL2_WB_W-1:0] sn_wb_idx;
   wire                     sn_wb_beat;
@@ -281,12 +301,19 @@ module yl2_bank #(
   // data array errors
   wire                 dt_err_valid;
   wire                 dt_err_uncorrectable;
-  wire [       SW-1:0] dt_err_set;
+  wire [YL2_LINE_W-1:0] dt_err_line;
   wire [YL2_WAY_W-1:0] dt_err_way;
   wire                 dt_err_beat;
   wire [          6:0] dt_err_syndrome;
+  wire [           2:0] dt_evt_corr;
+  wire [           2:0] dt_evt_uncorr;
+  wire [  YL2_WB_W-1:0] mm_wb_freed_idx;
+
+  // the grant header of an entry's read carries its line
+  wire [YL2_LINE_W-1:0] ms_dreq_line = ms_dreq_gnt_hdr[YL2_LINE_W-1:0];
 
   assign bk_init_done = dir_init_done;
+
 
   yl2_dir #(
       .SETS(SETS)
@@ -311,6 +338,7 @@ module yl2_bank #(
 
   yl2_tagpipe #(
       .SETS   (SETS),
+      .BANK   (BANK),
       .PART_EN(PART_EN),
       .AMO_EN (AMO_EN)
   ) u_tagpipe (
@@ -340,6 +368,18 @@ module yl2_bank #(
       .tp_err_addr            (tp_err_addr),
       .tp_err_way             (tp_err_way),
       .tp_err_syndrome        (tp_err_syndrome),
+      .tp_event               (tp_event),
+      .cs_mnt_valid           (cs_mnt_valid),
+      .bk_mnt_ready           (bk_mnt_ready),
+      .cs_mnt_op              (cs_mnt_op),
+      .cs_mnt_by_way          (cs_mnt_by_way),
+      .cs_mnt_addr            (cs_mnt_addr),
+      .cs_mnt_set             (cs_mnt_set),
+      .cs_mnt_way             (cs_mnt_way),
+      .bk_mnt_done            (bk_mnt_done),
+      .cs_flush_start         (cs_flush_start),
+      .bk_flush_done          (bk_flush_done),
+      .cs_scrub_tick          (cs_scrub_tick),
       .tp_dir_ren_t0          (tp_dir_ren_t0),
       .tp_dir_raddr_t0        (tp_dir_raddr_t0),
       .dir_tag_code_t1        (dir_tag_code_t1),
@@ -411,6 +451,7 @@ module yl2_bank #(
       .sn_block_src           (sn_block_src),
       .tp_dreq_valid_t4       (tp_dreq_valid_t4),
       .tp_dreq_op_t4          (tp_dreq_op_t4),
+      .tp_dreq_line_t4        (tp_dreq_line_t4),
       .tp_dreq_set_t4         (tp_dreq_set_t4),
       .tp_dreq_way_t4         (tp_dreq_way_t4),
       .tp_dreq_data_t4        (tp_dreq_data_t4),
@@ -428,7 +469,9 @@ module yl2_bank #(
       .tp_wb_line_t3          (tp_wb_line_t3),
       .tp_wb_array_t3         (tp_wb_array_t3),
       .tp_wb_wait_t3          (tp_wb_wait_t3),
-      .mm_wb_freed            (mm_wb_freed)
+      .tp_wb_poison_t3        (tp_wb_poison_t3),
+      .mm_wb_freed            (mm_wb_freed),
+      .mm_wb_freed_idx        (mm_wb_freed_idx)
   );
 
   yl2_mshr #(
@@ -606,6 +649,7 @@ module yl2_bank #(
       .rst_n                (rst_n),
       .tp_dreq_valid_t4     (tp_dreq_valid_t4),
       .tp_dreq_op_t4        (tp_dreq_op_t4),
+      .tp_dreq_line_t4      (tp_dreq_line_t4),
       .tp_dreq_set_t4       (tp_dreq_set_t4),
       .tp_dreq_way_t4       (tp_dreq_way_t4),
       .tp_dreq_data_t4      (tp_dreq_data_t4),
@@ -628,6 +672,7 @@ module yl2_bank #(
       .ms_fill_gnt_hdr      (ms_fill_gnt_hdr),
       .ms_dreq_valid        (ms_dreq_valid),
       .dt_ms_ready          (dt_ms_ready),
+      .ms_dreq_line         (ms_dreq_line),
       .ms_dreq_set          (ms_dreq_set),
       .ms_dreq_way          (ms_dreq_way),
       .ms_dreq_gnt_hdr      (ms_dreq_gnt_hdr),
@@ -640,6 +685,7 @@ module yl2_bank #(
       .sn_sdata_forward     (sn_sdata_forward),
       .sn_sdata_gnt_hdr     (sn_sdata_gnt_hdr),
       .dt_sdata_free        (dt_sdata_free),
+      .dt_fill_free         (dt_fill_free),
       .dt_wb_valid          (dt_wb_valid),
       .dt_wb_idx            (dt_wb_idx),
       .dt_wb_beat           (dt_wb_beat),
@@ -652,10 +698,12 @@ module yl2_bank #(
       .dt_gntd_last         (bk_gntd_last),
       .dt_err_valid         (dt_err_valid),
       .dt_err_uncorrectable (dt_err_uncorrectable),
-      .dt_err_set           (dt_err_set),
+      .dt_err_line          (dt_err_line),
       .dt_err_way           (dt_err_way),
       .dt_err_beat          (dt_err_beat),
-      .dt_err_syndrome      (dt_err_syndrome)
+      .dt_err_syndrome      (dt_err_syndrome),
+      .dt_evt_corr          (dt_evt_corr),
+      .dt_evt_uncorr        (dt_evt_uncorr)
   );
 
   yl2_mem u_mem (
@@ -671,6 +719,7 @@ module yl2_bank #(
       .mm_fill_beat       (mm_fill_beat),
       .mm_fill_data       (mm_fill_data),
       .mm_fill_poison     (mm_fill_poison),
+      .dt_fill_free       (dt_fill_free),
       .ms_wb_release_valid(ms_wb_release_valid),
       .ms_wb_release_idx  (ms_wb_release_idx),
       .mm_wb_avail        (mm_wb_avail),
@@ -679,7 +728,9 @@ module yl2_bank #(
       .tp_wb_line_t3      (tp_wb_line_t3),
       .tp_wb_array_t3     (tp_wb_array_t3),
       .tp_wb_wait_t3      (tp_wb_wait_t3),
+      .tp_wb_poison_t3    (tp_wb_poison_t3),
       .mm_wb_freed        (mm_wb_freed),
+      .mm_wb_freed_idx    (mm_wb_freed_idx),
       .dt_wb_valid        (dt_wb_valid),
       .dt_wb_idx          (dt_wb_idx),
       .dt_wb_beat         (dt_wb_beat),
@@ -730,22 +781,27 @@ module yl2_bank #(
       .m_axi_rready       (m_axi_rready)
   );
 
-  // error events, tag and state first
+  // error log events, fatal tag and state errors first
   // Two units reporting in one cycle are rare (an error needs an array read
-  // in each), so the later ones wait in single holding registers.
+  // in each), so the later ones wait in single holding registers. Only the
+  // log can lose an event, because the counters take bk_event.
+  localparam [3:0] ERR_DATA_UNCORR = 4'd1;
+  localparam [3:0] ERR_TAG_FATAL = 4'd3;
+
   reg        dt_hold_valid_q;
-  reg [ 3:0] dt_hold_kind_q;
   reg [47:0] dt_hold_addr_q;
   reg [ 3:0] dt_hold_way_q;
+  reg        dt_hold_beat_q;
   reg [ 7:0] dt_hold_syndrome_q;
   reg        mm_hold_valid_q;
   reg [ 3:0] mm_hold_kind_q;
   reg [47:0] mm_hold_addr_q;
 
-  wire [47:0] dt_err_addr = {
-    {(YL2_ADDR_W - SW - 8) {1'b0}}, dt_err_set, 2'b00, dt_err_beat, 5'b00000
-  };
-  wire [3:0] dt_err_kind = dt_err_uncorrectable ? 4'd1 : 4'd0;
+  wire [47:0] dt_err_addr = {dt_err_line, dt_err_beat, 5'b00000};
+  wire tp_log = tp_err_valid && (tp_err_kind == ERR_TAG_FATAL);
+  wire dt_log = dt_err_valid && dt_err_uncorrectable;
+  wire dt_hold_sent = !tp_log;
+  wire mm_hold_sent = !tp_log && !dt_hold_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -754,10 +810,11 @@ module yl2_bank #(
       bk_err_addr        <= 48'd0;
       bk_err_way         <= 4'd0;
       bk_err_syndrome    <= 8'd0;
+      bk_err_beat        <= 1'b0;
       dt_hold_valid_q    <= 1'b0;
-      dt_hold_kind_q     <= 4'd0;
       dt_hold_addr_q     <= 48'd0;
       dt_hold_way_q      <= 4'd0;
+      dt_hold_beat_q     <= 1'b0;
       dt_hold_syndrome_q <= 8'd0;
       mm_hold_valid_q    <= 1'b0;
       mm_hold_kind_q     <= 4'd0;
@@ -765,44 +822,94 @@ module yl2_bank #(
     end else begin
       bk_err_valid <= 1'b0;
 
-      if (tp_err_valid) begin
+      if (tp_log) begin
         bk_err_valid    <= 1'b1;
         bk_err_kind     <= tp_err_kind;
         bk_err_addr     <= tp_err_addr;
         bk_err_way      <= tp_err_way;
         bk_err_syndrome <= tp_err_syndrome;
+        bk_err_beat     <= 1'b0;
       end else if (dt_hold_valid_q) begin
         bk_err_valid    <= 1'b1;
-        bk_err_kind     <= dt_hold_kind_q;
+        bk_err_kind     <= ERR_DATA_UNCORR;
         bk_err_addr     <= dt_hold_addr_q;
         bk_err_way      <= dt_hold_way_q;
         bk_err_syndrome <= dt_hold_syndrome_q;
+        bk_err_beat     <= dt_hold_beat_q;
       end else if (mm_hold_valid_q) begin
         bk_err_valid    <= 1'b1;
         bk_err_kind     <= mm_hold_kind_q;
         bk_err_addr     <= mm_hold_addr_q;
         bk_err_way      <= 4'd0;
         bk_err_syndrome <= 8'd0;
+        bk_err_beat     <= 1'b0;
       end
 
-      if (dt_err_valid) begin
+      // a held event is kept and a newer one of its unit is dropped
+      if (dt_hold_sent) dt_hold_valid_q <= 1'b0;
+      if (dt_log && (!dt_hold_valid_q || dt_hold_sent)) begin
         dt_hold_valid_q    <= 1'b1;
-        dt_hold_kind_q     <= dt_err_kind;
         dt_hold_addr_q     <= dt_err_addr;
         dt_hold_way_q      <= dt_err_way;
+        dt_hold_beat_q     <= dt_err_beat;
         dt_hold_syndrome_q <= {1'b0, dt_err_syndrome};
-      end else if (!tp_err_valid) begin
-        dt_hold_valid_q <= 1'b0;
       end
 
-      if (mm_err_valid) begin
+      if (mm_hold_sent) mm_hold_valid_q <= 1'b0;
+      if (mm_err_valid && (!mm_hold_valid_q || mm_hold_sent)) begin
         mm_hold_valid_q <= 1'b1;
         mm_hold_kind_q  <= mm_err_kind;
         mm_hold_addr_q  <= mm_err_addr;
-      end else if (!tp_err_valid && !dt_hold_valid_q) begin
-        mm_hold_valid_q <= 1'b0;
       end
     end
   end
+
+  // event counts
+  // A snoop can name eight cores and a field counts to seven, so the excess
+  // is carried into the next cycle.
+  localparam [YL2_EVT_INC_W-1:0] INC_MAX = {YL2_EVT_INC_W{1'b1}};
+
+  reg  [YL2_EVT_N*YL2_EVT_INC_W-1:0] event_q;
+  reg  [                        3:0] snoop_carry_q;
+  reg  [                        3:0] snoop_targets;
+  wire [                        3:0] snoop_total = snoop_carry_q + snoop_targets;
+  wire [          YL2_EVT_INC_W-1:0] snoop_count = (snoop_total > {1'b0, INC_MAX}) ? INC_MAX :
+      snoop_total[YL2_EVT_INC_W-1:0];
+
+  always @(*) begin : count_targets
+    integer core;
+
+    snoop_targets = 4'd0;
+    for (core = 0; core < YL2_CORES; core = core + 1) begin
+      snoop_targets = snoop_targets + {3'd0, bk_snp_valid && bk_snp_targets[core]};
+    end
+  end
+
+  reg [YL2_EVT_N*YL2_EVT_INC_W-1:0] event_now;
+  always @(*) begin : gather_events
+    integer code;
+
+    for (code = 0; code < YL2_EVT_N; code = code + 1) begin
+      event_now[code*YL2_EVT_INC_W+:YL2_EVT_INC_W] = {{YL2_EVT_INC_W - 1{1'b0}}, tp_event[code]};
+    end
+    event_now[YL2_EVT_WRITEBACK*YL2_EVT_INC_W+:YL2_EVT_INC_W] = {
+      {YL2_EVT_INC_W - 1{1'b0}}, m_axi_awvalid && m_axi_awready
+    };
+    event_now[YL2_EVT_SNOOP*YL2_EVT_INC_W+:YL2_EVT_INC_W] = snoop_count;
+    event_now[YL2_EVT_DATA_CORR*YL2_EVT_INC_W+:YL2_EVT_INC_W] = dt_evt_corr;
+    event_now[YL2_EVT_DATA_UNCORR*YL2_EVT_INC_W+:YL2_EVT_INC_W] = dt_evt_uncorr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q       <= {(YL2_EVT_N * YL2_EVT_INC_W) {1'b0}};
+      snoop_carry_q <= 4'd0;
+    end else begin
+      event_q       <= event_now;
+      snoop_carry_q <= snoop_total - {1'b0, snoop_count};
+    end
+  end
+
+  assign bk_event = event_q;
 
 endmodule

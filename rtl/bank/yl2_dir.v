@@ -97,6 +97,7 @@ module yl2_dir #(
       .DEPTH(SETS)
   ) u_tag_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (tp_dir_ren_t0),
       .raddr(tp_dir_raddr_t0),
       .rdata(tag_rdata),
@@ -111,6 +112,7 @@ module yl2_dir #(
       .DEPTH(SETS)
   ) u_state_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (tp_dir_ren_t0),
       .raddr(tp_dir_raddr_t0),
       .rdata(state_rdata),
@@ -125,6 +127,7 @@ module yl2_dir #(
       .DEPTH(SETS)
   ) u_oos_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (tp_dir_ren_t0),
       .raddr(tp_dir_raddr_t0),
       .rdata(oos_rdata),

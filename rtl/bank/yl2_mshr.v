@@ -332,6 +332,16 @@ module yl2_mshr #(
   reg [YL2_MSHR_W-1:0] busy_q;
 
 
+  // a clean keeps its line, so its completion writes only the state
+  reg [N-1:0] maint_keeps;
+  always @(*) begin : keep_flags
+    integer e;
+
+    for (e = 0; e < N; e = e + 1) begin
+      maint_keeps[e] = ent_kind[e] == KIND_MAINT && ent_gst[e] != YL2_STATE_I;
+    end
+  end
+
   // per-entry requests
   reg [N-1:0] fill_done;
   reg [N-1:0] fill_closing;
@@ -474,8 +484,9 @@ module yl2_mshr #(
           );
       end
       default: begin
+        // maintenance that keeps the line (clean) writes the cleaned word, the others drop it
         alloc_sdat = 1'b1;
-        alloc_dir  = {YL2_DIR_W{1'b0}};
+        alloc_dir  = (tp_alloc_gnt_state_t3 != YL2_STATE_I) ? tp_alloc_dir_t3 : {YL2_DIR_W{1'b0}};
       end
     endcase
   end
@@ -764,7 +775,7 @@ module yl2_mshr #(
       cmp_idx_q <= cmp_gidx;
       cmp_set_q <= ent_set[cmp_gidx];
       cmp_way_q <= ent_way[cmp_gidx];
-      cmp_tag_we_q <= ent_kind[cmp_gidx] != KIND_TRANS;
+      cmp_tag_we_q <= ent_kind[cmp_gidx] != KIND_TRANS && !maint_keeps[cmp_gidx];
       cmp_tag_valid_q <= ent_kind[cmp_gidx] == KIND_ALLOC;
       cmp_line_q <= ent_line[cmp_gidx];
       cmp_dir_q <= ent_dir[cmp_gidx];
@@ -815,6 +826,10 @@ module yl2_mshr #(
       sn_done_data,
       ent_src[sn_done_idx],
       gnt_q[sn_done_idx],
+      ent_gst[sn_done_idx]
+  );
+  wire [YL2_DIR_W-1:0] kept_dir = trans_dir(
+      ent_dir[sn_done_idx], ent_tgt[sn_done_idx], sn_done_kept, sn_done_data, ent_src[sn_done_idx], 1'b0,
       ent_gst[sn_done_idx]
   );
   wire done_forwarded = ent_kind[sn_done_idx] == KIND_TRANS && gnt_q[sn_done_idx] &&
@@ -936,6 +951,8 @@ module yl2_mshr #(
         ent_wb[e] <= tp_alloc_wb_t3;
       end else if (sn_done_valid && sn_done_idx == e[YL2_MSHR_W-1:0] && ent_kind[e] == KIND_TRANS) begin
         ent_dir[e] <= done_dir;
+      end else if (sn_done_valid && sn_done_idx == e[YL2_MSHR_W-1:0] && maint_keeps[e]) begin
+        ent_dir[e] <= kept_dir;
       end
     end
   end

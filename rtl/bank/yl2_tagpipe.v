@@ -1,5 +1,6 @@
 module yl2_tagpipe #(
     parameter SETS    = 512,
+    parameter BANK    = 0,
     parameter PART_EN = 1,
     parameter AMO_EN  = 1
 ) (
@@ -35,6 +36,20 @@ module yl2_tagpipe #(
     output reg [47:0] tp_err_addr,
     output reg [ 3:0] tp_err_way,
     output reg [ 7:0] tp_err_syndrome,
+    output reg [14:0] tp_event,
+
+    // maintenance, flush and scrub
+    input                     cs_mnt_valid,
+    output                    bk_mnt_ready,
+    input  [             2:0] cs_mnt_op,
+    input                     cs_mnt_by_way,
+    input  [            47:0] cs_mnt_addr,
+    input  [$clog2(SETS)-1:0] cs_mnt_set,
+    input  [             3:0] cs_mnt_way,
+    output                    bk_mnt_done,
+    input                     cs_flush_start,
+    output                    bk_flush_done,
+    input                     cs_scrub_tick,
 
     // tag and state arrays
     output                            tp_dir_ren_t0,
@@ -116,7 +131,8 @@ module yl2_tagpipe #(
 
     // data array requests
     output                    tp_dreq_valid_t4,
-    output [             1:0] tp_dreq_op_t4,
+    output [             2:0] tp_dreq_op_t4,
+    output [            41:0] tp_dreq_line_t4,
     output [$clog2(SETS)-1:0] tp_dreq_set_t4,
     output [             3:0] tp_dreq_way_t4,
     output [           511:0] tp_dreq_data_t4,
@@ -136,7 +152,9 @@ module yl2_tagpipe #(
     output [41:0] tp_wb_line_t3,
     output        tp_wb_array_t3,
     output        tp_wb_wait_t3,
-    input         mm_wb_freed
+    output        tp_wb_poison_t3,
+    input         mm_wb_freed,
+    input  [ 3:0] mm_wb_freed_idx
 );
 
   // the shared constants are included whole
@@ -159,8 +177,9 @@ module yl2_tagpipe #(
   localparam WQ_DEPTH = 4;
   localparam SET_LSB = YL2_OFFSET_W + YL2_BANK_W;
 
-  localparam [1:0] DREQ_GRANT = 2'd0;
-  localparam [1:0] DREQ_ATOMIC = 2'd3;
+  localparam [2:0] DREQ_GRANT = 3'd0;
+  localparam [2:0] DREQ_ATOMIC = 3'd3;
+  localparam [1:0] SVC_MNT_ADDR = 2'd0;
 
   function automatic [WAYS-1:0] lowest_way;
     input [WAYS-1:0] vector;
@@ -193,7 +212,8 @@ module yl2_tagpipe #(
 
   // T0 hold sources
   wire                      wq_in_ready;
-  wire                      pick_enable_t0 = dir_init_done && wq_in_ready && !dt_hold;
+  wire                      wq_urgent;
+  wire                      pick_enable_t0 = dir_init_done && wq_in_ready && !dt_hold && !wq_urgent;
 
   // grant credits
   reg     [   CREDIT_W-1:0] gntd_count                                                [0:SRCS-1];
@@ -204,8 +224,10 @@ module yl2_tagpipe #(
   reg     [       SRCS-1:0] gntn_avail;
 
   wire                      pick_valid_t0;
+  wire                      inq_valid_t0;
   wire    [            5:0] pick_slot_t0;
   wire    [           61:0] pick_hdr_t0;
+  wire    [           61:0] inq_hdr_t0;
   wire                      pick_evict_t0;
   wire                      pick_ecc_replayed_t0;
   wire                      pick_take_gntd_t0;
@@ -265,7 +287,24 @@ module yl2_tagpipe #(
   end
 
   // input queue and T0 choice
-  wire         done_valid_t3 = t3_valid;
+  reg          t3_service;
+  wire         done_valid_t3 = t3_valid && !t3_service;
+
+  // maintenance, flush and scrub take T0 when the queue has nothing or they waited too long
+  wire         svc_valid_t0;
+  wire         svc_force_t0;
+  wire [ 41:0] svc_line_t0;
+  wire [  1:0] svc_kind_t0;
+  wire [  1:0] svc_op_t0;
+  wire         svc_ecc_replayed_t0;
+  wire         inq_enable_t0 = pick_enable_t0 && !svc_force_t0;
+  wire         svc_pick_t0 = pick_enable_t0 && svc_valid_t0 && (svc_force_t0 || !inq_valid_t0);
+  wire [ 61:0] svc_hdr_t0 = {
+    {YL2_SRC_W{1'b0}}, 2'b00, {YL2_AMO_W{1'b0}}, {YL2_OPC_W{1'b1}}, svc_line_t0, {YL2_OFFSET_W{1'b0}}
+  };
+
+  assign pick_valid_t0 = inq_valid_t0 || svc_pick_t0;
+  assign pick_hdr_t0   = svc_pick_t0 ? svc_hdr_t0 : inq_hdr_t0;
   reg  [  5:0] t3_slot;
   wire [  1:0] done_action_t3;
   wire [  1:0] done_wait_t3;
@@ -294,12 +333,12 @@ module yl2_tagpipe #(
       .xb_evict_last       (xb_evict_last),
       .bk_req_credit       (bk_req_credit),
       .bk_evict_credit     (bk_evict_credit),
-      .pick_enable_t0      (pick_enable_t0),
+      .pick_enable_t0      (inq_enable_t0),
       .gntd_ok_t0          (gntd_ok_t0),
       .gntn_ok_t0          (gntn_ok_t0),
-      .pick_valid_t0       (pick_valid_t0),
+      .pick_valid_t0       (inq_valid_t0),
       .pick_slot_t0        (pick_slot_t0),
-      .pick_hdr_t0         (pick_hdr_t0),
+      .pick_hdr_t0         (inq_hdr_t0),
       .pick_evict_t0       (pick_evict_t0),
       .pick_ecc_replayed_t0(pick_ecc_replayed_t0),
       .pick_take_gntd_t0   (pick_take_gntd_t0),
@@ -330,9 +369,15 @@ module yl2_tagpipe #(
   reg        t1_ecc_replayed;
   reg        t1_took_gntd;
   reg        t1_took_gntn;
+  reg        t1_service;
+  reg [ 1:0] t1_svc_kind;
+  reg [ 1:0] t1_svc_op;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      t1_service      <= 1'b0;
+      t1_svc_kind     <= 2'd0;
+      t1_svc_op       <= 2'd0;
       t1_valid        <= 1'b0;
       t1_slot         <= 6'd0;
       t1_hdr          <= 62'd0;
@@ -341,11 +386,14 @@ module yl2_tagpipe #(
       t1_took_gntd    <= 1'b0;
       t1_took_gntn    <= 1'b0;
     end else begin
+      t1_service      <= svc_pick_t0;
+      t1_svc_kind     <= svc_kind_t0;
+      t1_svc_op       <= svc_op_t0;
       t1_valid        <= pick_valid_t0;
       t1_slot         <= pick_slot_t0;
       t1_hdr          <= pick_hdr_t0;
-      t1_evict        <= pick_evict_t0;
-      t1_ecc_replayed <= pick_ecc_replayed_t0;
+      t1_evict        <= pick_evict_t0 && !svc_pick_t0;
+      t1_ecc_replayed <= svc_pick_t0 ? svc_ecc_replayed_t0 : pick_ecc_replayed_t0;
       t1_took_gntd    <= pick_take_gntd_t0;
       t1_took_gntn    <= pick_take_gntn_t0;
     end
@@ -362,9 +410,15 @@ module yl2_tagpipe #(
   reg [  WAYS*TAG_CODE_W-1:0] t2_tag_code;
   reg [WAYS*STATE_CODE_W-1:0] t2_state_code;
   reg [             WAYS-1:0] t2_oos;
+  reg                         t2_service;
+  reg [                  1:0] t2_svc_kind;
+  reg [                  1:0] t2_svc_op;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      t2_service      <= 1'b0;
+      t2_svc_kind     <= 2'd0;
+      t2_svc_op       <= 2'd0;
       t2_valid        <= 1'b0;
       t2_slot         <= 6'd0;
       t2_hdr          <= 62'd0;
@@ -373,6 +427,9 @@ module yl2_tagpipe #(
       t2_took_gntd    <= 1'b0;
       t2_took_gntn    <= 1'b0;
     end else begin
+      t2_service      <= t1_service;
+      t2_svc_kind     <= t1_svc_kind;
+      t2_svc_op       <= t1_svc_op;
       t2_valid        <= t1_valid;
       t2_slot         <= t1_slot;
       t2_hdr          <= t1_hdr;
@@ -524,9 +581,14 @@ module yl2_tagpipe #(
   reg [  TAG_ROW_W-1:0] t3_tag;
   reg [STATE_ROW_W-1:0] t3_state;
   reg [       WAYS-1:0] t3_oos;
+  reg [            1:0] t3_svc_kind;
+  reg [            1:0] t3_svc_op;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      t3_service          <= 1'b0;
+      t3_svc_kind         <= 2'd0;
+      t3_svc_op           <= 2'd0;
       t3_valid            <= 1'b0;
       t3_slot             <= 6'd0;
       t3_hdr              <= 62'd0;
@@ -557,6 +619,9 @@ module yl2_tagpipe #(
       t3_race_set         <= 1'b0;
       t3_race_wb          <= 1'b0;
     end else begin
+      t3_service          <= t2_service;
+      t3_svc_kind         <= t2_svc_kind;
+      t3_svc_op           <= t2_svc_op;
       t3_valid            <= t2_valid;
       t3_slot             <= t2_slot;
       t3_hdr              <= t2_hdr;
@@ -627,8 +692,9 @@ module yl2_tagpipe #(
   wire [STATE_ROW_W-1:0] row_state_data_t3;
   wire [       WAYS-1:0] row_oos_mask_t3;
   wire                   dreq_valid_t3;
-  wire [            1:0] dreq_op_t3;
+  wire [            2:0] dreq_op_t3;
   wire [            3:0] dreq_way_t3;
+  wire [           41:0] dreq_line_t3;
   wire [            1:0] grant_state_t3;
   wire                   grant_error_t3;
   wire                   gntn_valid_t3;
@@ -650,6 +716,102 @@ module yl2_tagpipe #(
   reg                    t4_merge_valid;
   reg  [            5:0] t4_merge_idx;
 
+  // service lookups
+  wire [            1:0] svc_action_t3;
+  wire [            1:0] svc_wait_t3;
+  wire [            5:0] svc_entry_t3;
+  wire                   svc_acted_t3;
+  wire                   svc_alloc_t3;
+  wire [            3:0] svc_way_t3;
+  wire [           41:0] svc_line_t3;
+  wire [            14:0] svc_dir_t3;
+  wire                   svc_keep_t3;
+  wire [            7:0] svc_targets_t3;
+  wire                   svc_snoop_t3;
+  wire                   svc_wb_t3;
+  wire                   svc_wb_array_t3;
+  wire                   svc_wb_wait_t3;
+  wire                   svc_dreq_t3;
+  wire [            2:0] svc_dreq_op_t3;
+  wire [           15:0] svc_drop_t3;
+  wire [           15:0] svc_clean_t3;
+  wire                   svc_applied_t3;
+  wire [           14:0] event_t3;
+  wire [            5:0] held_idx_t3;
+  wire [           15:0] reserved_t3;
+  wire                   maint_free_t3;
+
+  yl2_tagpipe_svc #(
+      .SETS(SETS),
+      .BANK(BANK)
+  ) u_svc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dir_init_done      (dir_init_done),
+      .cs_mnt_valid       (cs_mnt_valid),
+      .bk_mnt_ready       (bk_mnt_ready),
+      .cs_mnt_op          (cs_mnt_op),
+      .cs_mnt_by_way      (cs_mnt_by_way),
+      .cs_mnt_addr        (cs_mnt_addr),
+      .cs_mnt_set         (cs_mnt_set),
+      .cs_mnt_way         (cs_mnt_way),
+      .bk_mnt_done        (bk_mnt_done),
+      .cs_flush_start     (cs_flush_start),
+      .bk_flush_done      (bk_flush_done),
+      .cs_scrub_tick      (cs_scrub_tick),
+      .svc_valid_t0       (svc_valid_t0),
+      .svc_force_t0       (svc_force_t0),
+      .svc_pick_t0        (svc_pick_t0),
+      .svc_line_t0        (svc_line_t0),
+      .svc_kind_t0        (svc_kind_t0),
+      .svc_op_t0          (svc_op_t0),
+      .svc_ecc_replayed_t0(svc_ecc_replayed_t0),
+      .t3_service         (t3_valid && t3_service),
+      .t3_svc_kind        (t3_svc_kind),
+      .t3_svc_op          (t3_svc_op),
+      .t3_line            (t3_hdr[YL2_ADDR_W-1:YL2_OFFSET_W]),
+      .row_tag            (row_tag_t3),
+      .row_state          (row_state_t3),
+      .row_oos            (row_oos_t3),
+      .t3_reserved        (reserved_t3),
+      .t3_hit             (t3_hit),
+      .t3_hit_way         (t3_hit_way),
+      .t3_line_held       (line_held_t3),
+      .t3_held_idx        (held_idx_t3),
+      .maint_free_t3      (maint_free_t3),
+      .mm_wb_avail        (mm_wb_avail),
+      .mm_wb_free_idx     (mm_wb_free_idx),
+      .svc_action_t3      (svc_action_t3),
+      .svc_wait_t3        (svc_wait_t3),
+      .svc_entry_t3       (svc_entry_t3),
+      .svc_acted_t3       (svc_acted_t3),
+      .svc_alloc_t3       (svc_alloc_t3),
+      .svc_way_t3         (svc_way_t3),
+      .svc_line_t3        (svc_line_t3),
+      .svc_dir_t3         (svc_dir_t3),
+      .svc_keep_t3        (svc_keep_t3),
+      .svc_targets_t3     (svc_targets_t3),
+      .svc_snoop_t3       (svc_snoop_t3),
+      .svc_wb_t3          (svc_wb_t3),
+      .svc_wb_array_t3    (svc_wb_array_t3),
+      .svc_wb_wait_t3     (svc_wb_wait_t3),
+      .svc_dreq_t3        (svc_dreq_t3),
+      .svc_dreq_op_t3     (svc_dreq_op_t3),
+      .svc_drop_t3        (svc_drop_t3),
+      .svc_clean_t3       (svc_clean_t3),
+      .svc_applied_t3     (svc_applied_t3),
+      .done_action_t3     (done_action_t3),
+      .done_wait_t3       (done_wait_t3),
+      .done_entry_t3      (done_entry_t3),
+      .done_ecc_t3        (done_ecc_t3),
+      .tp_wb_alloc_t3     (tp_wb_alloc_t3),
+      .ms_retire_valid    (ms_retire_valid),
+      .ms_retire_idx      (ms_retire_idx),
+      .ms_retire_set      (ms_retire_set),
+      .mm_wb_freed        (mm_wb_freed),
+      .mm_wb_freed_idx    (mm_wb_freed_idx)
+  );
+
   yl2_tagpipe_dec #(
       .SETS   (SETS),
       .PART_EN(PART_EN),
@@ -661,6 +823,27 @@ module yl2_tagpipe #(
       .t3_ecc_replayed        (t3_ecc_replayed),
       .t3_took_gntd           (t3_took_gntd),
       .t3_took_gntn           (t3_took_gntn),
+      .t3_service             (t3_service),
+      .t3_svc_real_line       (t3_svc_kind == SVC_MNT_ADDR),
+      .svc_action_t3          (svc_action_t3),
+      .svc_wait_t3            (svc_wait_t3),
+      .svc_entry_t3           (svc_entry_t3),
+      .svc_acted_t3           (svc_acted_t3),
+      .svc_alloc_t3           (svc_alloc_t3),
+      .svc_way_t3             (svc_way_t3),
+      .svc_line_t3            (svc_line_t3),
+      .svc_dir_t3             (svc_dir_t3),
+      .svc_keep_t3            (svc_keep_t3),
+      .svc_targets_t3         (svc_targets_t3),
+      .svc_snoop_t3           (svc_snoop_t3),
+      .svc_wb_t3              (svc_wb_t3),
+      .svc_wb_array_t3        (svc_wb_array_t3),
+      .svc_wb_wait_t3         (svc_wb_wait_t3),
+      .svc_dreq_t3            (svc_dreq_t3),
+      .svc_dreq_op_t3         (svc_dreq_op_t3),
+      .svc_drop_t3            (svc_drop_t3),
+      .svc_clean_t3           (svc_clean_t3),
+      .svc_applied_t3         (svc_applied_t3),
       .row_tag                (row_tag_t3),
       .row_state              (row_state_t3),
       .row_oos                (row_oos_t3),
@@ -728,6 +911,7 @@ module yl2_tagpipe #(
       .tp_wb_line_t3          (tp_wb_line_t3),
       .tp_wb_array_t3         (tp_wb_array_t3),
       .tp_wb_wait_t3          (tp_wb_wait_t3),
+      .tp_wb_poison_t3        (tp_wb_poison_t3),
       .done_action_t3         (done_action_t3),
       .done_wait_t3           (done_wait_t3),
       .done_entry_t3          (done_entry_t3),
@@ -744,6 +928,7 @@ module yl2_tagpipe #(
       .dreq_valid_t3          (dreq_valid_t3),
       .dreq_op_t3             (dreq_op_t3),
       .dreq_way_t3            (dreq_way_t3),
+      .dreq_line_t3           (dreq_line_t3),
       .grant_state_t3         (grant_state_t3),
       .grant_error_t3         (grant_error_t3),
       .gntn_valid_t3          (gntn_valid_t3),
@@ -752,6 +937,10 @@ module yl2_tagpipe #(
       .err_addr_t3            (err_addr_t3),
       .err_way_t3             (err_way_t3),
       .err_syndrome_t3        (err_syndrome_t3),
+      .event_t3               (event_t3),
+      .held_idx_t3            (held_idx_t3),
+      .reserved_t3            (reserved_t3),
+      .maint_free_t3          (maint_free_t3),
       .line_held_t3           (line_held_t3),
       .acted_t3               (acted_t3)
   );
@@ -766,8 +955,9 @@ module yl2_tagpipe #(
   reg [STATE_ROW_W-1:0] t4_state_data;
   reg [       WAYS-1:0] t4_oos_mask;
   reg                   t4_dreq_valid;
-  reg [            1:0] t4_dreq_op;
+  reg [            2:0] t4_dreq_op;
   reg [            3:0] t4_dreq_way;
+  reg [           41:0] t4_dreq_line;
   reg [            3:0] t4_wb_idx;
   reg [            1:0] t4_grant_state;
   reg                   t4_grant_error;
@@ -782,7 +972,8 @@ module yl2_tagpipe #(
       t4_state_mask   <= 16'd0;
       t4_oos_mask     <= 16'd0;
       t4_dreq_valid   <= 1'b0;
-      t4_dreq_op      <= 2'd0;
+      t4_dreq_op      <= 3'd0;
+      t4_dreq_line    <= 42'd0;
       t4_dreq_way     <= 4'd0;
       t4_wb_idx       <= 4'd0;
       t4_grant_state  <= 2'd0;
@@ -799,7 +990,9 @@ module yl2_tagpipe #(
       tp_err_addr     <= 48'd0;
       tp_err_way      <= 4'd0;
       tp_err_syndrome <= 8'd0;
+      tp_event        <= 15'd0;
     end else begin
+      tp_event        <= event_t3;
       t4_hdr          <= t3_hdr;
       t4_row_valid    <= t3_valid && row_write_t3;
       t4_row_repair   <= row_repair_t3;
@@ -808,6 +1001,7 @@ module yl2_tagpipe #(
       t4_oos_mask     <= row_oos_mask_t3;
       t4_dreq_valid   <= t3_valid && dreq_valid_t3;
       t4_dreq_op      <= dreq_op_t3;
+      t4_dreq_line    <= dreq_line_t3;
       t4_dreq_way     <= dreq_way_t3;
       t4_wb_idx       <= mm_wb_free_idx;
       t4_grant_state  <= grant_state_t3;
@@ -841,6 +1035,7 @@ module yl2_tagpipe #(
   // data requests and grants
   assign tp_dreq_valid_t4 = t4_dreq_valid;
   assign tp_dreq_op_t4 = t4_dreq_op;
+  assign tp_dreq_line_t4 = t4_dreq_line;
   assign tp_dreq_set_t4 = t4_set;
   assign tp_dreq_way_t4 = t4_dreq_way;
   assign tp_dreq_data_t4 = payload_data_t4;
@@ -902,6 +1097,29 @@ module yl2_tagpipe #(
   wire [YL2_LINE_W-TAG_W-1:0] unused_cmp_line = ms_cmp_line[YL2_LINE_W-TAG_W-1:0];
   wire [WAYS-1:0] wq_onehot = 16'd1 << wq_way;
 
+  // A completion write that T4 writes have kept waiting stops T0 until the
+  // queue is empty, so bubbles reach T4 four cycles later and bound its wait.
+  localparam [2:0] WQ_PATIENCE = 3'd4;
+
+  reg [2:0] wq_stall_count;
+  reg       wq_urgent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_stall_count <= 3'd0;
+      wq_urgent_q    <= 1'b0;
+    end else begin
+      if (wq_out_valid && !wq_pop) begin
+        if (wq_stall_count != WQ_PATIENCE) wq_stall_count <= wq_stall_count + 3'd1;
+      end else begin
+        wq_stall_count <= 3'd0;
+      end
+      if (!wq_out_valid) wq_urgent_q <= 1'b0;
+      else if (wq_stall_count == WQ_PATIENCE) wq_urgent_q <= 1'b1;
+    end
+  end
+
+  assign wq_urgent          = wq_urgent_q;
   assign tp_cmp_ready       = wq_in_ready;
   assign tp_cmp_done_valid  = wq_pop;
   assign tp_cmp_done_idx    = wq_idx;

@@ -10,6 +10,29 @@ module yl2_tagpipe_dec #(
     input        t3_ecc_replayed,
     input        t3_took_gntd,
     input        t3_took_gntn,
+    input        t3_service,
+    input        t3_svc_real_line,
+
+    // decision of a maintenance, flush or scrub lookup
+    input [ 1:0] svc_action_t3,
+    input [ 1:0] svc_wait_t3,
+    input [ 5:0] svc_entry_t3,
+    input        svc_acted_t3,
+    input        svc_alloc_t3,
+    input [ 3:0] svc_way_t3,
+    input [41:0] svc_line_t3,
+    input [14:0] svc_dir_t3,
+    input        svc_keep_t3,
+    input [ 7:0] svc_targets_t3,
+    input        svc_snoop_t3,
+    input        svc_wb_t3,
+    input        svc_wb_array_t3,
+    input        svc_wb_wait_t3,
+    input        svc_dreq_t3,
+    input [ 2:0] svc_dreq_op_t3,
+    input [15:0] svc_drop_t3,
+    input [15:0] svc_clean_t3,
+    output reg   svc_applied_t3,
 
     // row with every write up to this cycle
     input [16*(41-$clog2(SETS))-1:0] row_tag,
@@ -94,6 +117,7 @@ module yl2_tagpipe_dec #(
     output reg [41:0] tp_wb_line_t3,
     output reg        tp_wb_array_t3,
     output reg        tp_wb_wait_t3,
+    output reg        tp_wb_poison_t3,
 
     // slot outcome and credits
     output reg [1:0] done_action_t3,
@@ -112,8 +136,9 @@ module yl2_tagpipe_dec #(
     output     [               16*15-1:0] row_state_data_t3,
     output     [                    15:0] row_oos_mask_t3,
     output reg                            dreq_valid_t3,
-    output reg [                     1:0] dreq_op_t3,
+    output reg [                     2:0] dreq_op_t3,
     output reg [                     3:0] dreq_way_t3,
+    output reg [                    41:0] dreq_line_t3,
     output reg [                     1:0] grant_state_t3,
     output reg                            grant_error_t3,
     output reg                            gntn_valid_t3,
@@ -122,6 +147,14 @@ module yl2_tagpipe_dec #(
     output reg [                    47:0] err_addr_t3,
     output reg [                     3:0] err_way_t3,
     output reg [                     7:0] err_syndrome_t3,
+
+    // bank events of the lookup, one bit per event code
+    output [14:0] event_t3,
+
+    // for the service walks
+    output [ 5:0] held_idx_t3,
+    output [15:0] reserved_t3,
+    output        maint_free_t3,
 
     // for the checker
     output line_held_t3,
@@ -153,10 +186,10 @@ module yl2_tagpipe_dec #(
   localparam [1:0] KIND_TRANSACTION = 2'd2;
   localparam [1:0] KIND_MAINT = 2'd3;
 
-  localparam [1:0] DREQ_GRANT = 2'd0;
-  localparam [1:0] DREQ_VICTIM = 2'd1;
-  localparam [1:0] DREQ_WRITE = 2'd2;
-  localparam [1:0] DREQ_ATOMIC = 2'd3;
+  localparam [2:0] DREQ_GRANT = 3'd0;
+  localparam [2:0] DREQ_VICTIM = 3'd1;
+  localparam [2:0] DREQ_WRITE = 3'd2;
+  localparam [2:0] DREQ_ATOMIC = 3'd3;
 
   localparam [3:0] ERR_TAG_CORRECTED = 4'd2;
   localparam [3:0] ERR_TAG_FATAL = 4'd3;
@@ -237,7 +270,7 @@ module yl2_tagpipe_dec #(
   wire ahead_way = t3_same_set && t4_alloc_valid && (t4_alloc_kind != KIND_UNCACHED) && t3_hit &&
       (t3_hit_way == t4_alloc_way);
   wire held_ahead = ahead_line || ahead_way;
-  assign line_held_t3 = t3_valid && (t3_cam_hit || held_ahead);
+  assign line_held_t3 = t3_valid && (!t3_service || t3_svc_real_line) && (t3_cam_hit || held_ahead);
   wire [5:0] held_idx = t3_cam_hit ? t3_cam_idx : t4_alloc_idx;
   wire cam_retired = t3_race_entry || (ms_retire_valid && ms_retire_idx == t3_cam_idx);
   wire mergeable = t3_cam_hit && t3_cam_mergeable && !t3_cam_victim && !held_ahead &&
@@ -301,12 +334,17 @@ module yl2_tagpipe_dec #(
   wire [3:0] maint_way = onehot_way(maint_onehot);
   wire maint_needed = lost_state != 16'd0;
   wire ahead_maint = t4_alloc_valid && (t4_alloc_kind == KIND_MAINT);
+
+  assign held_idx_t3   = held_idx;
+  assign reserved_t3   = t3_set_ways | ahead_reserved;
+  assign maint_free_t3 = ms_maint_free && !ahead_maint;
   wire maint_ready = maint_needed && ms_maint_free && mm_wb_avail && !ahead_maint;
   wire [TAG_W-1:0] maint_tag = row_tag[maint_way*TAG_DATA_W+:TAG_W];
   wire [DIR_W-1:0] maint_dir = {1'b0, 3'd0, 8'hff, 1'b1, YL2_RRPV_MAX};
 
   // ways taken out of use, keeping at least one in service
-  wire [WAYS-1:0] take_out = tag_err_double | (maint_ready ? maint_onehot : 16'd0);
+  wire [WAYS-1:0] lost_empty = state_err_double & ~tag_err_double & ~way_valid;
+  wire [WAYS-1:0] take_out = tag_err_double | lost_empty | (maint_ready ? maint_onehot : 16'd0);
   wire [WAYS-1:0] remaining = ~row_oos & ~take_out;
   wire [WAYS-1:0] keep_way = (remaining == 16'd0) ? lowest_set(take_out) : 16'd0;
   wire [WAYS-1:0] oos_set = take_out & ~keep_way;
@@ -321,6 +359,8 @@ module yl2_tagpipe_dec #(
   reg use_gntd;
   reg use_gntn;
   reg acted;
+  reg served_hit;
+  reg prefetch_dropped;
 
   localparam [DIR_W-1:0] DIR_ZERO = {DIR_W{1'b0}};
 
@@ -435,10 +475,13 @@ module yl2_tagpipe_dec #(
     tp_wb_line_t3           = tp_alloc_victim_line_t3;
     tp_wb_array_t3          = 1'b0;
     tp_wb_wait_t3           = 1'b0;
+    tp_wb_poison_t3         = 1'b0;
     row_repair_t3           = 1'b0;
     dreq_valid_t3           = 1'b0;
     dreq_op_t3              = DREQ_GRANT;
     dreq_way_t3             = t3_hit_way;
+    dreq_line_t3            = line;
+    svc_applied_t3          = 1'b0;
     grant_state_t3          = YL2_STATE_I;
     grant_error_t3          = 1'b0;
     gntn_valid_t3           = 1'b0;
@@ -448,6 +491,8 @@ module yl2_tagpipe_dec #(
     use_gntd                = 1'b0;
     use_gntn                = 1'b0;
     acted                   = 1'b0;
+    served_hit              = 1'b0;
+    prefetch_dropped        = 1'b0;
 
     if (!t3_valid) begin
       done_action_t3 = ACT_FREE;
@@ -472,9 +517,11 @@ module yl2_tagpipe_dec #(
         tp_wb_line_t3           = {maint_tag, set, line[YL2_BANK_W-1:0]};
         tp_wb_array_t3          = 1'b1;
         tp_wb_wait_t3           = 1'b1;
+        tp_wb_poison_t3         = 1'b1;
         dreq_valid_t3           = 1'b1;
         dreq_op_t3              = DREQ_VICTIM;
         dreq_way_t3             = maint_way;
+        dreq_line_t3            = {maint_tag, set, line[YL2_BANK_W-1:0]};
       end
       if (maint_needed && !maint_ready) begin
         if (!ms_maint_free || ahead_maint) park(WAIT_ENTRY, YL2_MSHR_MAINT);
@@ -482,6 +529,32 @@ module yl2_tagpipe_dec #(
       end else begin
         done_action_t3 = ACT_REPLAY;
       end
+
+    end else if (t3_service) begin
+      svc_applied_t3 = 1'b1;
+      done_action_t3 = svc_action_t3;
+      done_wait_t3   = svc_wait_t3;
+      done_entry_t3  = svc_entry_t3;
+      acted          = svc_acted_t3;
+      if (svc_alloc_t3) begin
+        tp_alloc_valid_t3       = 1'b1;
+        tp_alloc_kind_t3        = KIND_MAINT;
+        tp_alloc_line_t3        = svc_line_t3;
+        tp_alloc_way_t3         = svc_way_t3;
+        tp_alloc_dir_t3         = svc_dir_t3;
+        tp_alloc_gnt_state_t3   = svc_keep_t3 ? YL2_STATE_S : YL2_STATE_I;
+        tp_alloc_snp_targets_t3 = svc_targets_t3;
+        tp_alloc_snp_opcode_t3  = svc_snoop_t3;
+        tp_alloc_wb_t3          = svc_wb_t3;
+      end
+      tp_wb_alloc_t3 = svc_wb_t3;
+      tp_wb_line_t3  = svc_line_t3;
+      tp_wb_array_t3 = svc_wb_array_t3;
+      tp_wb_wait_t3  = svc_wb_wait_t3;
+      dreq_valid_t3  = svc_dreq_t3;
+      dreq_op_t3     = svc_dreq_op_t3;
+      dreq_way_t3    = svc_way_t3;
+      dreq_line_t3   = svc_line_t3;
 
     end else if (raw_opcode == YL2_OPC_ATOMIC && AMO_EN == 0 && !t3_evict) begin
       grant_dataless(YL2_STATE_I);
@@ -507,7 +580,8 @@ module yl2_tagpipe_dec #(
 
     end else if (line_held_t3) begin
       if (opcode == YL2_OPC_PREFETCH) begin
-        done_action_t3 = ACT_FREE;
+        done_action_t3   = ACT_FREE;
+        prefetch_dropped = 1'b1;
       end else if (mergeable) begin
         tp_merge_valid_t3 = 1'b1;
         park(WAIT_ENTRY, t3_cam_idx);
@@ -516,6 +590,7 @@ module yl2_tagpipe_dec #(
       end
 
     end else if (t3_hit) begin
+      served_hit = 1'b1;
       case (opcode)
         YL2_OPC_READ_SHARED: begin
           if (owner_is_other) begin
@@ -573,6 +648,10 @@ module yl2_tagpipe_dec #(
             new_dir(dir_written);
           end
         end
+        YL2_OPC_PREFETCH: begin
+          done_action_t3   = ACT_FREE;
+          prefetch_dropped = 1'b1;
+        end
         default: done_action_t3 = ACT_FREE;
       endcase
 
@@ -594,14 +673,11 @@ module yl2_tagpipe_dec #(
 
     end else if (allocating) begin
       if (!entry_free) begin
-        if (opcode == YL2_OPC_PREFETCH) done_action_t3 = ACT_FREE;
-        else park(WAIT_ANY, 6'd0);
+        park(WAIT_ANY, 6'd0);
       end else if (!victim_found) begin
-        if (opcode == YL2_OPC_PREFETCH) done_action_t3 = ACT_FREE;
-        else park(WAIT_SET, 6'd0);
+        park(WAIT_SET, 6'd0);
       end else if (victim_needs_wb && !mm_wb_avail) begin
-        if (opcode == YL2_OPC_PREFETCH) done_action_t3 = ACT_FREE;
-        else park(WAIT_WB, 6'd0);
+        park(WAIT_WB, 6'd0);
       end else begin
         tp_alloc_valid_t3     = 1'b1;
         tp_alloc_kind_t3      = KIND_MISS;
@@ -621,6 +697,7 @@ module yl2_tagpipe_dec #(
           dreq_valid_t3 = 1'b1;
           dreq_op_t3    = DREQ_VICTIM;
           dreq_way_t3   = victim_way;
+          dreq_line_t3  = tp_alloc_victim_line_t3;
         end
         if (opcode == YL2_OPC_WRITE_UNCACHED || opcode == YL2_OPC_ATOMIC) begin
           park(WAIT_ENTRY, ms_alloc_idx);
@@ -650,6 +727,30 @@ module yl2_tagpipe_dec #(
     end
   end
 
+  // events
+  wire request_lookup = t3_valid && !t3_service;
+  wire read_opcode = (opcode == YL2_OPC_READ_SHARED) || (opcode == YL2_OPC_READ_UNIQUE) ||
+      (opcode == YL2_OPC_READ_UNCACHED);
+  wire miss_alloc = tp_alloc_valid_t3 && (tp_alloc_kind_t3 == KIND_MISS || tp_alloc_kind_t3 == KIND_UNCACHED);
+  wire row_counted = t3_valid && !ecc_stale;
+  wire victim_held = victim_valid && (victim_dir[YL2_DIR_SHARERS_LSB+:YL2_CORES] != 8'd0 || victim_owned);
+
+  assign event_t3[YL2_EVT_READ_HIT] = request_lookup && served_hit && acted && read_opcode;
+  assign event_t3[YL2_EVT_MISS] = miss_alloc;
+  assign event_t3[YL2_EVT_L1_EVICT] = request_lookup && t3_evict && gntn_valid_t3;
+  assign event_t3[YL2_EVT_WRITEBACK] = 1'b0;
+  assign event_t3[YL2_EVT_SNOOP] = 1'b0;
+  assign event_t3[YL2_EVT_BACK_INVAL] = miss_alloc && tp_alloc_kind_t3 == KIND_MISS && victim_held;
+  assign event_t3[YL2_EVT_PARK] = request_lookup && done_action_t3 == ACT_PARK;
+  assign event_t3[YL2_EVT_PREF_ISSUED] = miss_alloc && opcode == YL2_OPC_PREFETCH;
+  assign event_t3[YL2_EVT_PREF_DROPPED] = request_lookup && prefetch_dropped;
+  assign event_t3[YL2_EVT_TAG_CORR] = row_counted && (tag_err_single != 16'd0);
+  assign event_t3[YL2_EVT_TAG_UNCORR] = row_counted && (tag_err_double != 16'd0);
+  assign event_t3[YL2_EVT_STATE_CORR] = row_counted && (state_err_single != 16'd0);
+  assign event_t3[YL2_EVT_STATE_UNCORR] = row_counted && (state_err_double != 16'd0);
+  assign event_t3[YL2_EVT_DATA_CORR] = 1'b0;
+  assign event_t3[YL2_EVT_DATA_UNCORR] = 1'b0;
+
   assign return_gntd_t3 = t3_valid && t3_took_gntd && !use_gntd;
   assign return_gntn_t3 = t3_valid && t3_took_gntn && !use_gntn;
   assign acted_t3 = acted;
@@ -661,8 +762,12 @@ module yl2_tagpipe_dec #(
   wire [WAYS-1:0] fix_tag_mask = correct_row ? repair_tag_mask : 16'd0;
   wire [WAYS-1:0] fix_state_mask = correct_row ? repair_state_mask : 16'd0;
 
-  assign row_tag_mask_t3 = fix_tag_mask;
-  assign row_state_mask_t3 = fix_state_mask | hit_state_mask | age_state_mask;
+  wire [WAYS-1:0] svc_drop_mask = svc_applied_t3 ? svc_drop_t3 : 16'd0;
+  wire [WAYS-1:0] svc_clean_mask = svc_applied_t3 ? svc_clean_t3 : 16'd0;
+
+  assign row_tag_mask_t3 = fix_tag_mask | svc_drop_mask;
+  assign row_state_mask_t3 = fix_state_mask | hit_state_mask | age_state_mask | svc_drop_mask |
+      svc_clean_mask;
   assign row_oos_mask_t3 = ecc_cancel ? oos_set : 16'd0;
   assign row_write_t3 = (row_tag_mask_t3 != 16'd0) || (row_state_mask_t3 != 16'd0) ||
       (row_oos_mask_t3 != 16'd0);
@@ -670,12 +775,13 @@ module yl2_tagpipe_dec #(
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_write
       wire [DIR_W-1:0] word = row_state[way*DIR_W+:DIR_W];
-      wire wipe = tag_err_double[way];
+      wire wipe = tag_err_double[way] || svc_drop_mask[way];
       assign row_tag_data_t3[way*TAG_DATA_W+:TAG_DATA_W] = wipe ? {TAG_DATA_W{1'b0}} :
           row_tag[way*TAG_DATA_W+:TAG_DATA_W];
       assign row_state_data_t3[way*DIR_W+:DIR_W] =
           (wipe || (state_err_double[way] && !lost_state[way])) ? DIR_ZERO :
           hit_state_mask[way] ? hit_new_dir :
+          svc_clean_mask[way] ? svc_dir_t3 :
           age_state_mask[way] ? {word[DIR_W-1:2], age_rrpv[2*way+:2]} : word;
     end
   endgenerate

@@ -479,6 +479,7 @@ module yl2_tagpipe_inq #(
       .DEPTH(REQ_SLOTS)
   ) u_req_payload (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (done_valid_t3 && !read_evict),
       .raddr(done_slot_t3),
       .rdata(req_read),
@@ -493,6 +494,7 @@ module yl2_tagpipe_inq #(
       .DEPTH(EVICT_SLOTS)
   ) u_evict_payload (
       .clk  (clk),
+      .rst_n(rst_n),
       .ren  (done_valid_t3 && read_evict),
       .raddr(evict_read_offset[3:0]),
       .rdata(evict_read),

@@ -147,3 +147,6 @@ localparam YL2_EVT_DATA_UNCORR = 14;
 localparam YL2_PF_ENTRIES = 8;
 localparam YL2_PF_DEGREE_W = 4;
 localparam YL2_PF_THRESHOLD_W = 6;
+localparam YL2_PF_DEGREE_MAX = 8;
+localparam YL2_PF_QUEUE = 4;
+localparam YL2_FILL_LINES = 4;

@@ -185,6 +185,18 @@ module tb_lookup;
       .tp_err_addr            (tp_err_addr),
       .tp_err_way             (tp_err_way),
       .tp_err_syndrome        (tp_err_syndrome),
+      .tp_event               (),
+      .cs_mnt_valid           (1'b0),
+      .bk_mnt_ready           (),
+      .cs_mnt_op              (3'd0),
+      .cs_mnt_by_way          (1'b0),
+      .cs_mnt_addr            (48'd0),
+      .cs_mnt_set             ('0),
+      .cs_mnt_way             (4'd0),
+      .bk_mnt_done            (),
+      .cs_flush_start         (1'b0),
+      .bk_flush_done          (),
+      .cs_scrub_tick          (1'b0),
       .tp_dir_ren_t0          (tp_dir_ren_t0),
       .tp_dir_raddr_t0        (tp_dir_raddr_t0),
       .dir_tag_code_t1        (dir_tag_code_t1),
@@ -256,6 +268,7 @@ module tb_lookup;
       .sn_block_src           (sn_block_src),
       .tp_dreq_valid_t4       (tp_dreq_valid_t4),
       .tp_dreq_op_t4          (tp_dreq_op_t4),
+      .tp_dreq_line_t4        (),
       .tp_dreq_set_t4         (tp_dreq_set_t4),
       .tp_dreq_way_t4         (tp_dreq_way_t4),
       .tp_dreq_data_t4        (tp_dreq_data_t4),
@@ -273,7 +286,9 @@ module tb_lookup;
       .tp_wb_line_t3          (tp_wb_line_t3),
       .tp_wb_array_t3         (tp_wb_array_t3),
       .tp_wb_wait_t3          (tp_wb_wait_t3),
-      .mm_wb_freed            (mm_wb_freed)
+      .tp_wb_poison_t3        (),
+      .mm_wb_freed            (mm_wb_freed),
+      .mm_wb_freed_idx        (4'd0)
   );
 
   // knobs
@@ -323,6 +338,9 @@ module tb_lookup;
     for (int w = 0; w < 16; w++) if (ref_valid[s][w] && ref_line[s][w] == line) return w;
     return -1;
   endfunction
+
+  // ways taken out of use by an injected uncorrectable tag error
+  bit [15:0] ref_oos[SETS];
 
   // owner number is a don't care while the owner is not valid
   function automatic bit dir_same(logic [14:0] a, logic [14:0] b);
@@ -834,7 +852,7 @@ module tb_lookup;
     if (count_retired)
       for (int i = 0; i < 32; i++)
       if (rr_cycle[i] == cycle - 1 && rr_set[i] == s && rr_reserve[i]) reserved[rr_way[i]] = 1'b1;
-    cand = allowed & ~reserved;
+    cand = allowed & ~reserved & ~ref_oos[s];
     inv = '0;
     free_lines = '0;
     held = '0;
@@ -1572,6 +1590,11 @@ module tb_lookup;
     end
   endtask
 
+  // injected errors
+  bit err_injected;
+  int err_events;
+  logic [3:0] err_last_kind;
+
   // main clocked model
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1597,8 +1620,12 @@ module tb_lookup;
       if (evict_credits[c] > YL2_EVICT_SLOTS)
         fail($sformatf("core %0d has %0d eviction credits", c, evict_credits[c]));
       if (tp_dir_ren_t0 && hold_hist[0] && hold_hist[1]) fail("lookup issued at T0 under dt_hold");
-      if (tp_err_valid)
-        fail($sformatf("error event kind %0d without an injected error", tp_err_kind));
+      if (tp_err_valid) begin
+        err_events++;
+        err_last_kind = tp_err_kind;
+        if (!err_injected)
+          fail($sformatf("error event kind %0d without an injected error", tp_err_kind));
+      end
 
       t4_dataless = tp_gnt_issue_valid_t4 && !(tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3));
       observe_t4();
@@ -1638,6 +1665,7 @@ module tb_lookup;
       tag_row   = u_dir.u_tag_ram.mem[s];
       state_row = u_dir.u_state_ram.mem[s];
       for (int w = 0; w < 16; w++) begin
+        if (ref_oos[s][w]) continue;
         tcode = tag_row[w*TAG_CODE_W+:TAG_CODE_W];
         scode = state_row[w*STATE_CODE_W+:STATE_CODE_W];
         if (tcode[TAG_W] != ref_valid[s][w]) begin
@@ -1770,6 +1798,8 @@ module tb_lookup;
     while (find_req(0, line) >= 0) wait_cycles(1);
   endtask
 
+  int walk_cycles;
+
   task automatic run_same_line();
     logic [41:0] a, b;
     int srcs[3];
@@ -1840,6 +1870,54 @@ module tb_lookup;
     drain(5000);
     if (gd_count[3] - count_start != 8)
       fail($sformatf("%0d of 8 hits granted after the credit return", gd_count[3] - count_start));
+  endtask
+
+  // a correctable tag error is corrected in the row, an uncorrectable one takes the way out of use
+  task automatic run_tag_error();
+    logic [41:0] a;
+    logic [41:0] b;
+    logic [16*TAG_CODE_W-1:0] row;
+    logic [TAG_CODE_W-1:0] good;
+    int s;
+    int way;
+    a = line_of(7, 600);
+    b = line_of(8, 601);
+    warm_line(a);
+    warm_line(b);
+    drain(3000);
+    err_injected = 1'b1;
+
+    s = set_of(a);
+    way = find_way(a);
+    row = u_dir.u_tag_ram.mem[s];
+    good = row[way*TAG_CODE_W+:TAG_CODE_W];
+    row[way*TAG_CODE_W+3] = ~row[way*TAG_CODE_W+3];
+    u_dir.u_tag_ram.mem[s] = row;
+    err_events = 0;
+    send_request(1, YL2_OPC_READ_SHARED, a);
+    drain(3000);
+    if (err_events != 1) fail($sformatf("%0d error events for one correctable tag error", err_events));
+    row = u_dir.u_tag_ram.mem[s];
+    if (row[way*TAG_CODE_W+:TAG_CODE_W] != good) fail("corrected tag not written back");
+    if (find_way(a) != way) fail("line moved by a correctable tag error");
+
+    s = set_of(b);
+    way = find_way(b);
+    row = u_dir.u_tag_ram.mem[s];
+    row[way*TAG_CODE_W+1] = ~row[way*TAG_CODE_W+1];
+    row[way*TAG_CODE_W+2] = ~row[way*TAG_CODE_W+2];
+    u_dir.u_tag_ram.mem[s] = row;
+    ref_valid[s][way] = 1'b0;
+    ref_oos[s][way] = 1'b1;
+    err_events = 0;
+    send_request(2, YL2_OPC_READ_SHARED, b);
+    drain(3000);
+    if (err_events != 1 || err_last_kind != 4'd3)
+      fail($sformatf("%0d error events, last kind %0d, for one uncorrectable tag error", err_events,
+                     err_last_kind));
+    if (u_dir.u_oos_ram.mem[s][way] != 1'b1) fail("way not taken out of use");
+    if (find_way(b) < 0 || find_way(b) == way) fail("line not refilled in another way");
+    err_injected = 1'b0;
   endtask
 
   task automatic run_wb_park();
@@ -1963,6 +2041,8 @@ module tb_lookup;
       default: ;
     endcase
 
+    err_injected = 1'b0;
+    foreach (ref_oos[s]) ref_oos[s] = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -1975,13 +2055,17 @@ module tb_lookup;
         $finish;
       end
     join_none
-    while (!dir_init_done) @(posedge clk);
-    if (cycle > SETS + 10) fail($sformatf("initialization walk took %0d cycles", cycle));
+    while (!dir_init_done) begin
+      @(negedge clk);
+      walk_cycles++;
+    end
+    if (walk_cycles != SETS) fail($sformatf("initialization walk took %0d cycles", walk_cycles));
 
     case (test)
       "same_line": run_same_line();
       "credit_block": run_credit_block();
       "wb_park": run_wb_park();
+      "tag_error": run_tag_error();
       default: begin
         generate_on = 1'b1;
         wait_cycles(test == "mix" ? 12000 : 8000);
