@@ -4,6 +4,8 @@ module yl2_cport_sva (
     input logic         init_done,
     input logic         core_req_valid,
     input logic         core_req_ready,
+    input logic [  3:0] core_req_opcode,
+    input logic [ 47:0] core_req_addr,
     input logic         core_snp_valid,
     input logic         core_snp_ready,
     input logic         core_snp_opcode,
@@ -23,6 +25,17 @@ module yl2_cport_sva (
     input logic         core_ack_ready,
     input logic         cp_req_valid,
     input logic         xb_req_ready,
+    input logic [  1:0] cp_req_bank,
+    input logic [ 61:0] cp_req_hdr,
+    input logic         cp_req_last,
+    input logic         cp_train_valid,
+    input logic [ 47:0] cp_train_addr,
+    input logic         pf_req_valid,
+    input logic [ 47:0] pf_req_addr,
+    input logic         cp_pf_ready,
+    input logic         pf_hold_q,
+    input logic         req_first_q,
+    input logic [  3:0] req_avail,
     input logic         cp_evict_valid,
     input logic         xb_evict_ready,
     input logic [  3:0] xb_snp_valid,
@@ -42,6 +55,11 @@ module yl2_cport_sva (
   localparam int GNTD_BEATS = 8;
   localparam int GNTN_SLOTS = 4;
   localparam int SNP_SLOTS = 2;
+  localparam logic [3:0] OPC_READ_SHARED = 4'd0;
+  localparam logic [3:0] OPC_READ_UNIQUE = 4'd1;
+  localparam logic [3:0] OPC_EVICT_CLEAN = 4'd3;
+  localparam logic [3:0] OPC_EVICT_DIRTY = 4'd4;
+  localparam logic [3:0] OPC_PREFETCH = 4'd8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -58,7 +76,13 @@ module yl2_cport_sva (
   logic [42:0] snp_fields;
   logic [307:0] gnt_fields;
 
+  logic demand_valid;
+  logic lane_prefetch;
+
   assign gnt_transfer = core_gnt_valid && core_gnt_ready;
+  assign demand_valid = core_req_valid && core_req_opcode != OPC_EVICT_CLEAN &&
+      core_req_opcode != OPC_EVICT_DIRTY;
+  assign lane_prefetch = cp_req_valid && cp_req_hdr[51:48] == OPC_PREFETCH;
   assign snp_transfer = core_snp_valid && core_snp_ready;
 
   // history in explicit flops, because $past on combinational nets sampled the wrong cycle
@@ -132,6 +156,27 @@ module yl2_cport_sva (
   assert property (ack_transfer |-> ack_match != 0);
   snoop_chosen_unblocked :
   assert property (core_snp_valid && !snp_force_q |-> (snp_select & snp_blocked) == 0);
+
+  // training and prefetch handshake
+  train_on_accepted_reads :
+  assert property (cp_train_valid == (core_req_valid && core_req_ready && req_first_q &&
+      (core_req_opcode == OPC_READ_SHARED || core_req_opcode == OPC_READ_UNIQUE)));
+  train_address :
+  assert property (cp_train_valid |-> cp_train_addr == core_req_addr);
+  prefetch_taken_when_idle :
+  assert property (cp_pf_ready |-> pf_req_valid && init_done && !demand_valid && req_first_q &&
+      !pf_hold_q && req_avail[pf_req_addr[7:6]]);
+  prefetch_fields :
+  assert property (lane_prefetch |-> cp_req_last && cp_req_hdr[5:0] == 6'd0 &&
+      cp_req_bank == cp_req_hdr[7:6]);
+  prefetch_from_taken :
+  assert property (lane_prefetch |-> pf_hold_q || cp_pf_ready);
+  prefetch_held_on_lane :
+  assert property (pf_hold_q |-> lane_prefetch);
+  demand_not_behind_new_prefetch :
+  assert property (demand_valid && !pf_hold_q |-> !lane_prefetch);
+  no_prefetch_grant :
+  assert property (core_gnt_valid |-> core_gnt_opcode != OPC_PREFETCH);
 
   // buffers never overflow, so the bank counts its credits right
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank

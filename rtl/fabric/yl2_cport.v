@@ -75,7 +75,12 @@ module yl2_cport #(
     xb_gntn_hdr,
     cp_snp_credit,
     cp_gntd_credit,
-    cp_gntn_credit
+    cp_gntn_credit,
+    cp_train_valid,
+    cp_train_addr,
+    pf_req_valid,
+    pf_req_addr,
+    cp_pf_ready
 );
 
   `include "yl2_defs.vh"
@@ -175,6 +180,13 @@ module yl2_cport #(
   output [YL2_BANKS-1:0] cp_gntd_credit;
   output [YL2_BANKS-1:0] cp_gntn_credit;
 
+  // prefetcher
+  output cp_train_valid;
+  output [YL2_ADDR_W-1:0] cp_train_addr;
+  input pf_req_valid;
+  input [YL2_ADDR_W-1:0] pf_req_addr;
+  output cp_pf_ready;
+
   wire [YL2_BANKS-1:0] req_avail;
   wire [YL2_BANKS-1:0] evict_avail;
   wire [YL2_BANKS-1:0] req_take;
@@ -206,10 +218,41 @@ module yl2_cport #(
   wire req_credit_ok = !req_first_q || (req_is_evict ? evict_avail[req_bank] : req_avail[req_bank]);
   wire req_transfer = core_req_valid && core_req_ready;
 
-  assign cp_req_valid = init_done && core_req_valid && !req_is_evict && req_credit_ok;
+  // prefetch on the request lane, started only while no demand request waits
+  reg pf_hold_q;
+  reg [YL2_LINE_W-1:0] pf_hold_line_q;
+  wire demand_waiting = core_req_valid && !req_is_evict;
+  wire [YL2_BANK_W-1:0] pf_bank = pf_req_addr[YL2_OFFSET_W+:YL2_BANK_W];
+  wire pf_start = init_done && pf_req_valid && !pf_hold_q && req_first_q && !demand_waiting &&
+      req_avail[pf_bank];
+  wire pf_on_lane = pf_start || pf_hold_q;
+  wire [YL2_LINE_W-1:0] pf_line = pf_hold_q ? pf_hold_line_q : pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
+
+  assign cp_pf_ready = pf_start;
+
+  // a prefetch not taken at once stays on the lane, because a lane request may not be withdrawn
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_hold_q <= 1'b0;
+    end else begin
+      pf_hold_q <= pf_on_lane && !xb_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pf_start) pf_hold_line_q <= pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
+  end
+
+  assign cp_req_valid = pf_on_lane ||
+      (init_done && core_req_valid && !req_is_evict && req_credit_ok);
   assign cp_evict_valid = init_done && core_req_valid && req_is_evict && req_credit_ok;
   assign core_req_ready = init_done && req_credit_ok &&
-      (req_is_evict ? xb_evict_ready : xb_req_ready);
+      (req_is_evict ? xb_evict_ready : (xb_req_ready && !pf_on_lane));
+
+  // training on accepted reads
+  assign cp_train_valid = req_transfer && req_first_q &&
+      ((core_req_opcode == YL2_OPC_READ_SHARED) || (core_req_opcode == YL2_OPC_READ_UNIQUE));
+  assign cp_train_addr = core_req_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,12 +270,20 @@ module yl2_cport #(
   assign req_hdr[YL2_REQ_TWO_BEATS_BIT] = core_req_two_beats;
   assign req_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W] = SRC_ID;
 
-  assign cp_req_bank = req_bank;
-  assign cp_req_hdr = req_hdr;
-  assign cp_req_data = core_req_data;
-  assign cp_req_mask = core_req_mask;
-  assign cp_req_poison = core_req_poison;
-  assign cp_req_last = core_req_last;
+  wire [YL2_REQ_HDR_W-1:0] pf_hdr;
+  assign pf_hdr[YL2_REQ_ADDR_LSB+:YL2_ADDR_W] = {pf_line, {YL2_OFFSET_W{1'b0}}};
+  assign pf_hdr[YL2_REQ_OPC_LSB+:YL2_OPC_W] = YL2_OPC_PREFETCH;
+  assign pf_hdr[YL2_REQ_AMO_LSB+:YL2_AMO_W] = {YL2_AMO_W{1'b0}};
+  assign pf_hdr[YL2_REQ_SIZE64_BIT] = 1'b0;
+  assign pf_hdr[YL2_REQ_TWO_BEATS_BIT] = 1'b0;
+  assign pf_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W] = SRC_ID;
+
+  assign cp_req_bank = pf_on_lane ? pf_line[YL2_BANK_W-1:0] : req_bank;
+  assign cp_req_hdr = pf_on_lane ? pf_hdr : req_hdr;
+  assign cp_req_data = pf_on_lane ? {YL2_DATA_W{1'b0}} : core_req_data;
+  assign cp_req_mask = pf_on_lane ? {YL2_STRB_W{1'b0}} : core_req_mask;
+  assign cp_req_poison = !pf_on_lane && core_req_poison;
+  assign cp_req_last = pf_on_lane || core_req_last;
   assign cp_evict_bank = req_bank;
   assign cp_evict_hdr = req_hdr;
   assign cp_evict_data = core_req_data;
@@ -294,7 +345,8 @@ module yl2_cport #(
       wire gntn_record_hit;
 
       // credits held for the bank
-      assign req_take[b]   = req_transfer && req_first_q && !req_is_evict && (req_bank == BANK_ID);
+      assign req_take[b] = (req_transfer && req_first_q && !req_is_evict && (req_bank == BANK_ID)) ||
+          (pf_start && (pf_bank == BANK_ID));
       assign evict_take[b] = req_transfer && req_first_q && req_is_evict && (req_bank == BANK_ID);
 
       yl2_credit #(
@@ -548,5 +600,10 @@ module yl2_cport #(
   assign core_snp_valid  = |(snp_select & snp_head_valid);
   assign core_snp_opcode = snp_hdr[YL2_SNP_OPC_BIT];
   assign core_snp_line   = snp_hdr[YL2_SNP_LINE_LSB+:YL2_LINE_W];
+
+  // prefetches are line aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pf_offset_unused = &{1'b0, pf_req_addr[YL2_OFFSET_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
