@@ -137,6 +137,8 @@ module yl2_top #(
   localparam CFG_MASK_W = 4 * YL2_WAYS;
   localparam ERR_KIND_W = 4;
   localparam ERR_SYNDROME_W = 8;
+  localparam EVENT_W = YL2_EVT_N * YL2_EVT_INC_W;
+  localparam SET_W = $clog2(SETS);
 
   input clk;
   input rst_n;
@@ -295,20 +297,20 @@ module yl2_top #(
   wire [YL2_CORES*YL2_BANKS-1:0] xb_dst_gntd_valid;
   wire [YL2_CORES*YL2_BANKS-1:0] xb_dst_gntn_valid;
 
-  // source 8 stays idle until the I/O port unit is built
-  wire io_req_valid = 1'b0;
+  // source and destination 8, the I/O port
+  wire io_req_valid;
   wire io_req_ready;
-  wire [YL2_BANK_W-1:0] io_req_bank = {YL2_BANK_W{1'b0}};
-  wire [YL2_REQ_HDR_W-1:0] io_req_hdr = {YL2_REQ_HDR_W{1'b0}};
-  wire [YL2_DATA_W-1:0] io_req_data = {YL2_DATA_W{1'b0}};
-  wire [YL2_STRB_W-1:0] io_req_mask = {YL2_STRB_W{1'b0}};
-  wire io_req_poison = 1'b0;
-  wire io_req_last = 1'b0;
+  wire [YL2_BANK_W-1:0] io_req_bank;
+  wire [YL2_REQ_HDR_W-1:0] io_req_hdr;
+  wire [YL2_DATA_W-1:0] io_req_data;
+  wire [YL2_STRB_W-1:0] io_req_mask;
+  wire io_req_poison;
+  wire io_req_last;
   wire [YL2_BANKS-1:0] io_req_credit;
   wire [YL2_BANKS-1:0] io_gntd_valid;
   wire [YL2_BANKS-1:0] io_gntn_valid;
-  wire [YL2_BANKS-1:0] io_gntd_credit = {YL2_BANKS{1'b0}};
-  wire [YL2_BANKS-1:0] io_gntn_credit = {YL2_BANKS{1'b0}};
+  wire [YL2_BANKS-1:0] io_gntd_credit;
+  wire [YL2_BANKS-1:0] io_gntn_credit;
 
   // shared response payloads, one per bank
   wire [YL2_BANKS*YL2_SNP_HDR_W-1:0] xb_dst_snp_hdr;
@@ -359,10 +361,34 @@ module yl2_top #(
   wire [YL2_BANKS*YL2_ADDR_W-1:0] bk_err_addr;
   wire [YL2_BANKS*YL2_WAY_W-1:0] bk_err_way;
   wire [YL2_BANKS*ERR_SYNDROME_W-1:0] bk_err_syndrome;
+  wire [YL2_BANKS-1:0] bk_err_beat;
+  wire [YL2_BANKS-1:0] bk_mnt_ready;
+  wire [YL2_BANKS-1:0] bk_mnt_done;
+  wire [YL2_BANKS-1:0] bk_flush_done;
+  wire [YL2_BANKS*EVENT_W-1:0] bk_event;
 
-  // every class may use every way until the register unit is built
-  wire [CFG_CLASS_W-1:0] cfg_class_of_src = {CFG_CLASS_W{1'b0}};
-  wire [CFG_MASK_W-1:0] cfg_way_mask = {CFG_MASK_W{1'b0}};
+  // register unit outputs
+  wire [CFG_CLASS_W-1:0] cfg_class_of_src;
+  wire [CFG_MASK_W-1:0] cfg_way_mask;
+  wire [YL2_BANKS-1:0] cs_mnt_valid;
+  wire [YL2_MOP_W-1:0] cs_mnt_op;
+  wire cs_mnt_by_way;
+  wire [YL2_ADDR_W-1:0] cs_mnt_addr;
+  wire [SET_W-1:0] cs_mnt_set;
+  wire [YL2_WAY_W-1:0] cs_mnt_way;
+  wire [YL2_BANKS-1:0] cs_flush_start;
+  wire [YL2_BANKS-1:0] cs_scrub_tick;
+
+  // prefetch control, left unread when PREF_EN = 0 removes the prefetchers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_pref_en;
+  wire [YL2_PF_DEGREE_W-1:0] cfg_pref_degree;
+  wire [YL2_PF_THRESHOLD_W-1:0] cfg_pref_threshold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // prefetch throttle drops
+  wire [YL2_CORES-1:0] pf_drop_valid;
+  wire [YL2_CORES*YL2_BANK_W-1:0] pf_drop_bank;
 
   // reset and initialization
   yl2_rst_sync u_rst_sync (
@@ -379,13 +405,19 @@ module yl2_top #(
     end
   end
 
-  assign irq = 1'b0;
-
   // core ports
   genvar c;
   genvar b;
   generate
     for (c = 0; c < YL2_CORES; c = c + 1) begin : gen_cport
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire cp_train_valid;
+      wire [YL2_ADDR_W-1:0] cp_train_addr;
+      wire cp_pf_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire pf_req_valid;
+      wire [YL2_ADDR_W-1:0] pf_req_addr;
+
       yl2_cport #(
           .SRC(c)
       ) u_cport (
@@ -463,8 +495,37 @@ module yl2_top #(
           .xb_gntn_hdr       (xb_dst_gntn_hdr),
           .cp_snp_credit     (cp_snp_credit[c*YL2_BANKS+:YL2_BANKS]),
           .cp_gntd_credit    (cp_gntd_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .cp_gntn_credit    (cp_gntn_credit[c*YL2_BANKS+:YL2_BANKS])
+          .cp_gntn_credit    (cp_gntn_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .cp_train_valid    (cp_train_valid),
+          .cp_train_addr     (cp_train_addr),
+          .pf_req_valid      (pf_req_valid),
+          .pf_req_addr       (pf_req_addr),
+          .cp_pf_ready       (cp_pf_ready)
       );
+
+      // prefetcher, or idle prefetch inputs when left out
+      if (PREF_EN != 0) begin : gen_pref
+        yl2_pref u_pref (
+            .clk               (clk),
+            .rst_n             (rst_sync_n),
+            .cp_train_valid    (cp_train_valid),
+            .cp_train_addr     (cp_train_addr),
+            .pf_req_valid      (pf_req_valid),
+            .pf_req_addr       (pf_req_addr),
+            .cp_pf_ready       (cp_pf_ready),
+            .bk_mshr_busy      (bk_mshr_busy),
+            .cfg_pref_en       (cfg_pref_en),
+            .cfg_pref_degree   (cfg_pref_degree),
+            .cfg_pref_threshold(cfg_pref_threshold),
+            .pf_drop_valid     (pf_drop_valid[c]),
+            .pf_drop_bank      (pf_drop_bank[c*YL2_BANK_W+:YL2_BANK_W])
+        );
+      end else begin : gen_no_pref
+        assign pf_req_valid = 1'b0;
+        assign pf_req_addr = {YL2_ADDR_W{1'b0}};
+        assign pf_drop_valid[c] = 1'b0;
+        assign pf_drop_bank[c*YL2_BANK_W+:YL2_BANK_W] = {YL2_BANK_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -546,6 +607,7 @@ module yl2_top #(
     for (b = 0; b < YL2_BANKS; b = b + 1) begin : gen_bank
       yl2_bank #(
           .SETS   (SETS),
+          .BANK   (b),
           .PART_EN(PART_EN),
           .AMO_EN (AMO_EN)
       ) u_bank (
@@ -591,6 +653,19 @@ module yl2_top #(
           .bk_err_addr     (bk_err_addr[b*YL2_ADDR_W+:YL2_ADDR_W]),
           .bk_err_way      (bk_err_way[b*YL2_WAY_W+:YL2_WAY_W]),
           .bk_err_syndrome (bk_err_syndrome[b*ERR_SYNDROME_W+:ERR_SYNDROME_W]),
+          .bk_err_beat     (bk_err_beat[b]),
+          .cs_mnt_valid    (cs_mnt_valid[b]),
+          .bk_mnt_ready    (bk_mnt_ready[b]),
+          .cs_mnt_op       (cs_mnt_op),
+          .cs_mnt_by_way   (cs_mnt_by_way),
+          .cs_mnt_addr     (cs_mnt_addr),
+          .cs_mnt_set      (cs_mnt_set),
+          .cs_mnt_way      (cs_mnt_way),
+          .bk_mnt_done     (bk_mnt_done[b]),
+          .cs_flush_start  (cs_flush_start[b]),
+          .bk_flush_done   (bk_flush_done[b]),
+          .cs_scrub_tick   (cs_scrub_tick[b]),
+          .bk_event        (bk_event[b*EVENT_W+:EVENT_W]),
           .m_axi_awid      (m_axi_awid[b*YL2_MEM_ID_W+:YL2_MEM_ID_W]),
           .m_axi_awaddr    (m_axi_awaddr[b*YL2_ADDR_W+:YL2_ADDR_W]),
           .m_axi_awlen     (m_axi_awlen[b*AXI_LEN_W+:AXI_LEN_W]),
@@ -630,36 +705,146 @@ module yl2_top #(
     end
   endgenerate
 
-  // I/O slave answers DECERR until the I/O port unit is built
-  yl2_iop_decerr u_iop_decerr (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .init_done    (init_done_q),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready)
-  );
+  // I/O port, or DECERR for every transaction when left out
+  generate
+    if (IOP_EN != 0) begin : gen_iop
+      yl2_iop u_iop (
+          .clk           (clk),
+          .rst_n         (rst_sync_n),
+          .init_done     (init_done_q),
+          .s_axi_awid    (s_axi_awid),
+          .s_axi_awaddr  (s_axi_awaddr),
+          .s_axi_awlen   (s_axi_awlen),
+          .s_axi_awsize  (s_axi_awsize),
+          .s_axi_awburst (s_axi_awburst),
+          .s_axi_awvalid (s_axi_awvalid),
+          .s_axi_awready (s_axi_awready),
+          .s_axi_wdata   (s_axi_wdata),
+          .s_axi_wstrb   (s_axi_wstrb),
+          .s_axi_wlast   (s_axi_wlast),
+          .s_axi_wvalid  (s_axi_wvalid),
+          .s_axi_wready  (s_axi_wready),
+          .s_axi_bid     (s_axi_bid),
+          .s_axi_bresp   (s_axi_bresp),
+          .s_axi_bvalid  (s_axi_bvalid),
+          .s_axi_bready  (s_axi_bready),
+          .s_axi_arid    (s_axi_arid),
+          .s_axi_araddr  (s_axi_araddr),
+          .s_axi_arlen   (s_axi_arlen),
+          .s_axi_arsize  (s_axi_arsize),
+          .s_axi_arburst (s_axi_arburst),
+          .s_axi_arvalid (s_axi_arvalid),
+          .s_axi_arready (s_axi_arready),
+          .s_axi_rid     (s_axi_rid),
+          .s_axi_rdata   (s_axi_rdata),
+          .s_axi_rresp   (s_axi_rresp),
+          .s_axi_rlast   (s_axi_rlast),
+          .s_axi_rvalid  (s_axi_rvalid),
+          .s_axi_rready  (s_axi_rready),
+          .io_req_valid  (io_req_valid),
+          .xb_req_ready  (io_req_ready),
+          .io_req_bank   (io_req_bank),
+          .io_req_hdr    (io_req_hdr),
+          .io_req_data   (io_req_data),
+          .io_req_mask   (io_req_mask),
+          .io_req_poison (io_req_poison),
+          .io_req_last   (io_req_last),
+          .xb_req_credit (io_req_credit),
+          .xb_gntd_valid (io_gntd_valid),
+          .xb_gntd_hdr   (xb_dst_gntd_hdr),
+          .xb_gntd_data  (xb_dst_gntd_data),
+          .xb_gntd_poison(xb_dst_gntd_poison),
+          .xb_gntd_last  (xb_dst_gntd_last),
+          .xb_gntn_valid (io_gntn_valid),
+          .xb_gntn_hdr   (xb_dst_gntn_hdr),
+          .io_gntd_credit(io_gntd_credit),
+          .io_gntn_credit(io_gntn_credit)
+      );
+    end else begin : gen_iop_decerr
+      assign io_req_valid   = 1'b0;
+      assign io_req_bank    = {YL2_BANK_W{1'b0}};
+      assign io_req_hdr     = {YL2_REQ_HDR_W{1'b0}};
+      assign io_req_data    = {YL2_DATA_W{1'b0}};
+      assign io_req_mask    = {YL2_STRB_W{1'b0}};
+      assign io_req_poison  = 1'b0;
+      assign io_req_last    = 1'b0;
+      assign io_gntd_credit = {YL2_BANKS{1'b0}};
+      assign io_gntn_credit = {YL2_BANKS{1'b0}};
 
-  // register port answers every access with an error until the register unit is built
-  assign apb_pready  = init_done_q && apb_psel && apb_penable;
-  assign apb_pslverr = init_done_q && apb_psel && apb_penable;
-  assign apb_prdata  = {APB_DATA_W{1'b0}};
+      yl2_iop_decerr u_iop_decerr (
+          .clk          (clk),
+          .rst_n        (rst_sync_n),
+          .init_done    (init_done_q),
+          .s_axi_awid   (s_axi_awid),
+          .s_axi_awvalid(s_axi_awvalid),
+          .s_axi_awready(s_axi_awready),
+          .s_axi_wlast  (s_axi_wlast),
+          .s_axi_wvalid (s_axi_wvalid),
+          .s_axi_wready (s_axi_wready),
+          .s_axi_bid    (s_axi_bid),
+          .s_axi_bresp  (s_axi_bresp),
+          .s_axi_bvalid (s_axi_bvalid),
+          .s_axi_bready (s_axi_bready),
+          .s_axi_arid   (s_axi_arid),
+          .s_axi_arlen  (s_axi_arlen),
+          .s_axi_arvalid(s_axi_arvalid),
+          .s_axi_arready(s_axi_arready),
+          .s_axi_rid    (s_axi_rid),
+          .s_axi_rdata  (s_axi_rdata),
+          .s_axi_rresp  (s_axi_rresp),
+          .s_axi_rlast  (s_axi_rlast),
+          .s_axi_rvalid (s_axi_rvalid),
+          .s_axi_rready (s_axi_rready)
+      );
+    end
+  endgenerate
+
+  // registers
+  yl2_csr #(
+      .SETS   (SETS),
+      .PREF_EN(PREF_EN),
+      .PART_EN(PART_EN),
+      .AMO_EN (AMO_EN),
+      .IOP_EN (IOP_EN)
+  ) u_csr (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .init_done         (init_done_q),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq),
+      .cfg_class_of_src  (cfg_class_of_src),
+      .cfg_way_mask      (cfg_way_mask),
+      .cfg_pref_en       (cfg_pref_en),
+      .cfg_pref_degree   (cfg_pref_degree),
+      .cfg_pref_threshold(cfg_pref_threshold),
+      .cs_mnt_valid      (cs_mnt_valid),
+      .bk_mnt_ready      (bk_mnt_ready),
+      .cs_mnt_op         (cs_mnt_op),
+      .cs_mnt_by_way     (cs_mnt_by_way),
+      .cs_mnt_addr       (cs_mnt_addr),
+      .cs_mnt_set        (cs_mnt_set),
+      .cs_mnt_way        (cs_mnt_way),
+      .bk_mnt_done       (bk_mnt_done),
+      .cs_flush_start    (cs_flush_start),
+      .bk_flush_done     (bk_flush_done),
+      .cs_scrub_tick     (cs_scrub_tick),
+      .bk_err_valid      (bk_err_valid),
+      .bk_err_kind       (bk_err_kind),
+      .bk_err_addr       (bk_err_addr),
+      .bk_err_way        (bk_err_way),
+      .bk_err_syndrome   (bk_err_syndrome),
+      .bk_err_beat       (bk_err_beat),
+      .bk_event          (bk_event),
+      .pf_drop_valid     (pf_drop_valid),
+      .pf_drop_bank      (pf_drop_bank)
+  );
 
 endmodule

@@ -15,7 +15,11 @@ sources=(
   rtl/fabric/yl2_xbar.v
   rtl/fabric/yl2_cport_rec.v
   rtl/fabric/yl2_cport.v
+  rtl/fabric/yl2_pref.v
   rtl/fabric/yl2_iop_decerr.v
+  rtl/csr/yl2_csr_errlog.v
+  rtl/csr/yl2_csr_count.v
+  rtl/csr/yl2_csr.v
   rtl/yl2_top.v
   dv/unit/fabric/tb_bank.sv
   dv/unit/fabric/tb_fabric.sv
@@ -24,6 +28,7 @@ sources=(
   dv/sva/yl2_rr_arb_sva.sv
   dv/sva/yl2_xbar_sva.sv
   dv/sva/yl2_cport_sva.sv
+  dv/sva/yl2_pref_sva.sv
 )
 
 verilator --binary --assert --timing --x-initial unique \

@@ -1,6 +1,7 @@
 // stands in for yl2_bank, so it must never be compiled together with rtl/bank
 module yl2_bank #(
     parameter SETS    = 512,
+    parameter BANK    = 0,
     parameter PART_EN = 1,
     parameter AMO_EN  = 1
 ) (
@@ -46,6 +47,19 @@ module yl2_bank #(
     output logic [ 47:0] bk_err_addr,
     output logic [  3:0] bk_err_way,
     output logic [  7:0] bk_err_syndrome,
+    output logic         bk_err_beat,
+    input                cs_mnt_valid,
+    output logic         bk_mnt_ready,
+    input        [  2:0] cs_mnt_op,
+    input                cs_mnt_by_way,
+    input        [ 47:0] cs_mnt_addr,
+    input        [$clog2(SETS)-1:0] cs_mnt_set,
+    input        [  3:0] cs_mnt_way,
+    output logic         bk_mnt_done,
+    input                cs_flush_start,
+    output logic         bk_flush_done,
+    input                cs_scrub_tick,
+    output logic [ 44:0] bk_event,
     output logic [  4:0] m_axi_awid,
     output logic [ 47:0] m_axi_awaddr,
     output logic [  7:0] m_axi_awlen,
@@ -457,5 +471,12 @@ module yl2_bank #(
       end
     end
   end
+
+  // register side idle
+  assign bk_err_beat   = 1'b0;
+  assign bk_mnt_ready  = 1'b0;
+  assign bk_mnt_done   = 1'b0;
+  assign bk_flush_done = 1'b0;
+  assign bk_event      = '0;
 
 endmodule

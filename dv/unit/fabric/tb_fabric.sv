@@ -127,7 +127,11 @@ module tb_fabric;
   logic apb_pslverr;
   logic irq;
 
-  yl2_top u_top (.*);
+  yl2_top #(
+      .IOP_EN(0)
+  ) u_top (
+      .*
+  );
 
   // stimulus knobs
   int req_pct = 40;
@@ -657,7 +661,7 @@ module tb_fabric;
            ));
   endtask
 
-  // I/O slave and register port answer with errors, driven and sampled on the falling edge
+  // I/O slave left out and an unmapped register answer with errors, driven and sampled on the falling edge
   task automatic test_io();
     @(negedge clk);
     s_axi_awvalid = 1'b1;
@@ -701,13 +705,12 @@ module tb_fabric;
     if (s_axi_rvalid || s_axi_bvalid) fail("extra I/O response");
 
     apb_psel  = 1'b1;
-    apb_paddr = 12'h010;
+    apb_paddr = 12'hffc;
     @(negedge clk);
-    if (apb_pready) fail("register port ready in the setup phase");
     apb_penable = 1'b1;
-    @(negedge clk);
     if (!apb_pready || !apb_pslverr || apb_prdata != 0)
-      fail("register port access did not end with an error");
+      fail("register port access to an unmapped offset did not end with an error");
+    @(negedge clk);
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
     step(2);
