@@ -16,6 +16,8 @@
 #define BUCKETS 65536
 #define SEARCH_DEPTH 6
 #define GROUP 5
+#define RECENT 16
+#define ORDER_DEPTH 6
 #define WINDOW_SLACK 2
 #define NEVER UINT64_MAX
 #define MAX_MESSAGES 20
@@ -79,12 +81,21 @@ typedef struct {
   int base_count;
 } word_state_t;
 
+// a write after its grant, kept while a read looked up before the grant may still see the line
+// without it
+typedef struct {
+  op_t op;
+  uint64_t granted;
+} recent_t;
+
 typedef struct line_s {
   uint64_t line;
   struct line_s *next;
   word_state_t words[WORDS];
   int l1[CORES];
   op_t ops[OPS];
+  recent_t recent[RECENT];
+  int recent_next;
 } line_t;
 
 typedef struct {
@@ -105,6 +116,18 @@ static uint64_t now;
 static int errors;
 static int seed;
 static int amo_enabled = 1;
+
+// events of one line, printed when YL2_TRACE_LINE names it (hex line address)
+static uint64_t trace_line = NEVER;
+
+static void trace_words(uint64_t line, int core, const char *event, const svBitVecVal *data) {
+  if (line != trace_line) return;
+  printf("TRACE cycle %" PRIu64 " core %d %s", now, core, event);
+  if (data)
+    for (int word = 0; word < WORDS; word++)
+      printf(" %08x%08x", data[2 * word + 1], data[2 * word]);
+  printf("\n");
+}
 
 static void fail(int core, uint64_t addr, uint64_t expected, uint64_t seen, const char *format,
                  ...) {
@@ -373,6 +396,11 @@ static void show_word(const line_t *entry, int word) {
     printf("  before the open writes %016" PRIx64 "\n", state->group_base[i].value);
 }
 
+// orders with writes granted late, in yl2_ref_io.c
+static int reorder_reachable(line_t *entry, int word, const op_t *self, word_t target,
+                             uint8_t bytes, unsigned *found, op_t **ops, int *group_count);
+static int reorder_observed(line_t *entry, int word, word_t seen);
+
 // the requester became a sharer, so the data is the latest in the line's order
 static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
   for (int word = 0; word < WORDS; word++) {
@@ -385,6 +413,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
 
     int base = 0;
     if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base)) {
+      if (reorder_observed(entry, word, seen[word])) continue;
       if (seen[word].poison != bases[0].poison)
         fail(core, word_addr(entry->line, word), (uint64_t)bases[0].poison,
              (uint64_t)seen[word].poison, "%s data poison wrong", what);
@@ -411,30 +440,164 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
   }
 }
 
-// a read that does not make the requester a sharer may see any value of its window
+// A read that does not make the requester a sharer is looked up at one point T between its
+// issue and its grant. It sees every write granted before T, plus any writes in flight at T in
+// any order, and the whole line comes from the same T and order.
+typedef struct {
+  const op_t *op;
+  uint64_t issued;
+  uint64_t granted;
+} flight_t;
+
+static int values_at(const word_state_t *state, uint64_t t, word_t *out) {
+  int count = 0;
+  for (int i = 0; i < state->count && count < CANDIDATES; i++) {
+    const version_t *version = &state->history[i];
+    if (version->added <= t && (version->removed == NEVER || version->removed > t))
+      out[count++] = version->word;
+  }
+  return count;
+}
+
+static int flight_touches(const flight_t *flight, int word) {
+  return op_touches(flight->op, word) && !((flight->op->absorbed >> word) & 1);
+}
+
+static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, const word_t *seen,
+                         unsigned words, const flight_t *flights, int flight_count, unsigned used,
+                         int depth) {
+  unsigned unmatched = 0;
+  for (int word = 0; word < WORDS; word++) {
+    int match = 0;
+    int reachable_later = 0;
+    if (!((words >> word) & 1)) continue;
+    for (int k = 0; k < counts[word] && !match; k++) match = word_equal(sets[word][k], seen[word]);
+    if (match) continue;
+    unmatched |= 1u << word;
+    for (int f = 0; f < flight_count; f++)
+      if (!((used >> f) & 1) && flight_touches(&flights[f], word)) reachable_later = 1;
+    if (!reachable_later || depth == 0) return 0;
+  }
+  if (!unmatched) return 1;
+
+  // a write left out is simply placed after the read, so only writes to unmatched words are tried
+  for (int f = 0; f < flight_count; f++) {
+    word_t next[WORDS][CANDIDATES];
+    int next_counts[WORDS];
+    int useful = 0;
+    if ((used >> f) & 1) continue;
+    for (int word = 0; word < WORDS; word++)
+      if (((unmatched >> word) & 1) && flight_touches(&flights[f], word)) useful = 1;
+    if (!useful) continue;
+    for (int word = 0; word < WORDS; word++) {
+      next_counts[word] = counts[word];
+      for (int k = 0; k < counts[word]; k++)
+        next[word][k] = flight_touches(&flights[f], word)
+                            ? op_apply(flights[f].op, word, sets[word][k])
+                            : sets[word][k];
+    }
+    if (order_matches(next, next_counts, seen, words, flights, flight_count, used | (1u << f),
+                      depth - 1))
+      return 1;
+  }
+  return 0;
+}
+
+// writes in flight during the window: pending ones and those granted since it opened
+static int window_flights(line_t *entry, uint64_t from, const op_t *self, flight_t *out) {
+  int count = 0;
+  for (int i = 0; i < OPS && count < OPS + RECENT; i++) {
+    op_t *op = &entry->ops[i];
+    if (!op->used || op == self) continue;
+    out[count].op = op;
+    out[count].issued = op->issued;
+    out[count++].granted = NEVER;
+  }
+  for (int i = 0; i < RECENT && count < OPS + RECENT; i++) {
+    recent_t *recent = &entry->recent[i];
+    if (!recent->op.used || recent->granted < from) continue;
+    if (self && recent->op.core == self->core && recent->op.issued == self->issued) continue;
+    out[count].op = &recent->op;
+    out[count].issued = recent->op.issued;
+    out[count++].granted = recent->granted;
+  }
+  return count;
+}
+
+// some point of the window and some order of the writes in flight there give the words asked
+static int window_matches(line_t *entry, uint64_t from, const op_t *self, const word_t *seen,
+                          unsigned words) {
+  flight_t all[OPS + RECENT];
+  int all_count = window_flights(entry, from, self, all);
+  uint64_t points[4 * (HISTORY * WORDS + OPS + RECENT) + 1];
+  int point_count = 0;
+
+  // the state changes only at history edges, issues and grants
+  points[point_count++] = from;
+  for (int word = 0; word < WORDS; word++)
+    for (int i = 0; i < entry->words[word].count; i++) {
+      const version_t *version = &entry->words[word].history[i];
+      if (version->added > from && version->added <= now) points[point_count++] = version->added;
+      if (version->removed != NEVER && version->removed > from && version->removed <= now)
+        points[point_count++] = version->removed;
+    }
+  for (int f = 0; f < all_count; f++) {
+    if (all[f].issued > from && all[f].issued <= now) points[point_count++] = all[f].issued;
+    if (all[f].granted != NEVER && all[f].granted > from) points[point_count++] = all[f].granted;
+  }
+
+  for (int p = 0; p < point_count; p++) {
+    uint64_t t = points[p];
+    flight_t flights[OPS + RECENT];
+    int flight_count = 0;
+    word_t sets[WORDS][CANDIDATES];
+    int counts[WORDS];
+    int repeated = 0;
+
+    for (int q = 0; q < p; q++) repeated |= points[q] == t;
+    if (repeated) continue;
+    for (int f = 0; f < all_count; f++)
+      if (all[f].issued <= t && (all[f].granted == NEVER || all[f].granted > t))
+        flights[flight_count++] = all[f];
+    for (int word = 0; word < WORDS; word++) counts[word] = values_at(&entry->words[word], t, sets[word]);
+    if (order_matches(sets, counts, seen, words, flights, flight_count, 0,
+                      flight_count < ORDER_DEPTH ? flight_count : ORDER_DEPTH))
+      return 1;
+  }
+  return 0;
+}
+
 static void observe_window(line_t *entry, int core, uint64_t from, const op_t *self,
                            const word_t *seen, const char *what) {
-  for (int word = 0; word < WORDS; word++) {
-    word_state_t *state = &entry->words[word];
-    word_t bases[HISTORY];
-    op_t *ops[OPS];
-    unsigned found = 0;
-    int base_count = window_values(state, from, bases);
-    int count = pending_ops(entry, word, self, ops);
+  unsigned alone = 0;
+  if (window_matches(entry, from, self, seen, (1u << WORDS) - 1)) return;
 
-    if (!reachable(bases, base_count, word, ops, count, seen[word], &found)) {
+  // a word no point explains, or the words come from different points
+  for (int word = 0; word < WORDS; word++) {
+    if (window_matches(entry, from, self, seen, 1u << word)) {
+      alone |= 1u << word;
+    } else if (!reorder_reachable(entry, word, self, seen[word], 0xFF, NULL, NULL, NULL)) {
       word_t expected[HISTORY];
-      current_values(state, expected);
+      current_values(&entry->words[word], expected);
       fail(core, word_addr(entry->line, word), expected[0].value, seen[word].value,
            "%s data outside its window%s", what,
            seen[word].poison != expected[0].poison ? " (poison)" : "");
+      show_word(entry, word);
+      return;
     }
   }
+  if (alone == (1u << WORDS) - 1)
+    fail(core, entry->line << 6, 0, 0, "%s words from different points of the line's order", what);
 }
 
 // an L2 write granted: its effect enters every word no observation has placed yet
 static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
   op_t write = *granted;
+  recent_t *recent = &entry->recent[entry->recent_next];
+
+  recent->op = *granted;
+  recent->granted = now;
+  entry->recent_next = (entry->recent_next + 1) % RECENT;
 
   // a granted atomic is a write of its result to its own bytes
   if (granted->opcode == OPC_ATOMIC) {
@@ -500,6 +663,7 @@ void yl2_ref_init(int seed_value, int amo_en) {
   now = 0;
   seed = seed_value;
   amo_enabled = amo_en;
+  if (getenv("YL2_TRACE_LINE")) trace_line = strtoull(getenv("YL2_TRACE_LINE"), NULL, 16);
 }
 
 void yl2_ref_cycle(long long cycle) { now = (uint64_t)cycle; }
@@ -541,6 +705,11 @@ void yl2_ref_issue(int core, int opcode, long long addr_in, const svBitVecVal *d
   if (!request) {
     fail(core, addr, 0, 0, "reference model request table full");
     return;
+  }
+  {
+    char event[64];
+    snprintf(event, sizeof event, "issue %s", opcode_names[opcode & 7]);
+    trace_words(line, core, event, opcode == OPC_WRITE_UNCACHED || opcode == OPC_ATOMIC ? data : NULL);
   }
   request->used = 1;
   request->line = line;
@@ -609,6 +778,11 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
   }
   request_opcode = request->opcode;
   name = opcode_names[request_opcode & 7];
+  {
+    char event[64];
+    snprintf(event, sizeof event, "grant %s state %d", name, state);
+    trace_words(line, core, event, has_data ? data : NULL);
+  }
   if (opcode != request_opcode)
     fail(core, addr, (uint64_t)request_opcode, (uint64_t)opcode, "grant opcode wrong");
   if (has_data) words_of(data, poison, seen);
@@ -694,6 +868,7 @@ void yl2_ref_snoop(int core, long long line, int opcode, int state_after, int ha
   (void)opcode;
   (void)has_data;
   entry->l1[core] = state_after ? ST_S : ST_I;
+  trace_words((uint64_t)line, core, state_after ? "snoop, keeps S" : "snoop, to I", NULL);
 }
 
 void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int poison) {
@@ -705,6 +880,7 @@ void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int p
     return;
   }
   entry->l1[core] = ST_M;
+  trace_words((uint64_t)line, core, "store", data);
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
     group_clear(&entry->words[word]);
@@ -764,6 +940,40 @@ void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int chec
   }
 }
 
+// a maintenance operation dropped the line, so memory's value is the latest
+void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  word_t seen[WORDS];
+  words_of(data, poison, seen);
+  for (int word = 0; word < WORDS; word++) {
+    group_clear(&entry->words[word]);
+    set_current(&entry->words[word], &seen[word], 1);
+  }
+}
+
+// every word holds a value it had at or after cycle from (that value or a newer one)
+void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, long long from,
+                          const char *where) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  word_t seen[WORDS];
+  if (!entry) return;
+  words_of(data, poison, seen);
+  for (int word = 0; word < WORDS; word++) {
+    word_t bases[HISTORY];
+    int count = window_values(&entry->words[word], (uint64_t)from, bases);
+    int match = 0;
+    for (int i = 0; i < count; i++)
+      if (word_equal(bases[i], seen[word])) match = 1;
+    if (!match) {
+      fail(-1, word_addr(entry->line, word), bases[0].value, seen[word].value,
+           "%s holds a value older than cycle %lld", where, from);
+      show_word(entry, word);
+    }
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif
+
+#include "yl2_ref_io.c"

@@ -1,20 +1,21 @@
 #!/usr/bin/env bash
 # Usage: dv/tb/run.sh [build folder]
-# TESTS=regex selects entries by name, JOBS=n runs that many tests at once,
-# OPT sets the C++ optimization (default -O1, which builds several times faster than -O2
-# for about the same run time on this design).
+# LIST=file picks the test list (default dv/tests/list.txt), TESTS=regex selects entries by
+# name, JOBS=n runs that many tests at once, BUILD_JOBS=n shares n compile jobs among the
+# configurations, OPT sets the C++ optimization (default -O1).
 # TOP_FILES="a.sv b.sv" replaces rtl/yl2.f and SVA_FILES replaces dv/sva/*.sv (bring-up only).
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/env}" && cd "${1:-$root/build/env}" && pwd)
-list=$root/dv/tests/list.txt
+list=${LIST:-$root/dv/tests/list.txt}
 known=$root/dv/tests/known_issues.txt
 jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-$(nproc)}
 filter=${TESTS:-.}
 
-# parameter string to a full set and a folder name
-expand_params() {
+# parameter string to a configuration name
+config_of() {
   local sets=512 pref=1 part=1 amo=1 iop=1 item
   local IFS=,
   for item in $1; do
@@ -28,65 +29,107 @@ expand_params() {
       *) echo "unknown parameter $item" >&2; return 1 ;;
     esac
   done
-  echo "$sets $pref $part $amo $iop"
+  echo "s${sets}_p${pref}_w${part}_a${amo}_i${iop}"
+}
+
+sources() {
+  if [ -n "${TOP_FILES:-}" ]; then
+    echo "$TOP_FILES"
+  else
+    echo "-f rtl/yl2.f"
+  fi
+}
+
+# agents and models in their folders, the package first
+testbench_files() {
+  (cd "$root" && ls dv/tb/*.sv | grep -v -x dv/tb/tb_pkg.sv)
+}
+
+# a model file included by another one is not compiled on its own
+model_files() {
+  local file
+  for file in "$root"/dv/model/*.c; do
+    grep -q -F "#include \"$(basename "$file")\"" "$root"/dv/model/*.c ||
+      echo "dv/model/$(basename "$file")"
+  done
+}
+
+# every input of a build, so an unchanged configuration is not built again
+source_digest() {
+  local files
+  files=$(cd "$root" && {
+    if [ -n "${TOP_FILES:-}" ]; then echo "$TOP_FILES" | tr ' ' '\n'; else
+      grep -v -E '^\s*(//|#|$|\+)' rtl/yl2.f; fi
+    ls rtl/include/* dv/tb/* dv/tests/*.svh dv/model/*.c ${SVA_FILES:-dv/sva/*.sv}
+  } | sort -u)
+  (cd "$root" && cat $files 2>/dev/null; echo "$files ${OPT:--O1} $(sources)") | sha1sum |
+    cut -d' ' -f1
 }
 
 build_config() {
-  local sets=$1 pref=$2 part=$3 amo=$4 iop=$5
-  local dir=$build/s${sets}_p${pref}_w${part}_a${amo}_i${iop}
-  local sources
-  if [ -n "${TOP_FILES:-}" ]; then
-    sources=$TOP_FILES
-  else
-    sources="-f rtl/yl2.f"
+  local key=$1 threads=$2
+  local dir=$build/$key
+  local sets pref part amo iop
+  IFS=_ read -r sets pref part amo iop <<< "$key"
+  if [ -f "$dir/built" ] && [ "$(cat "$dir/built")" = "$digest" ] && [ -x "$dir/obj/sim" ]; then
+    echo "build $key is up to date"
+    return 0
   fi
   rm -f "$dir/built"
   mkdir -p "$dir"
-  echo "build $(basename "$dir")"
+  echo "build $key"
+  local start=$SECONDS
   (cd "$root" && verilator --binary --assert --timing --top-module tb_top \
-    -j "$(nproc)" --Mdir "$dir/obj" -o sim \
+    -j "$threads" --Mdir "$dir/obj" -o sim \
     --timescale 1ns/1ps --x-initial unique --x-assign unique \
     -CFLAGS "${OPT:--O1}" -CFLAGS -Wno-unused-result \
     --output-split 4000 --output-split-cfuncs 400 \
     -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
     +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests dv/tb/tb.vlt \
-    -GSETS="$sets" -GPREF_EN="$pref" -GPART_EN="$part" -GAMO_EN="$amo" -GIOP_EN="$iop" \
-    $sources \
-    dv/tb/tb_pkg.sv dv/tb/tb_axi_mem.sv dv/tb/tb_l1.sv dv/tb/tb_top.sv \
-    ${SVA_FILES:-dv/sva/*.sv} dv/model/yl2_ref.c) > "$dir/build.log" 2>&1
+    -GSETS="${sets#s}" -GPREF_EN="${pref#p}" -GPART_EN="${part#w}" -GAMO_EN="${amo#a}" \
+    -GIOP_EN="${iop#i}" \
+    $(sources) \
+    dv/tb/tb_pkg.sv $(testbench_files) \
+    ${SVA_FILES:-dv/sva/*.sv} $(model_files)) > "$dir/build.log" 2>&1
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$dir/obj/sim" ]; then
-    echo "build of $(basename "$dir") failed, see $dir/build.log"
+    echo "build of $key failed, see $dir/build.log"
     grep -m 20 -E '%Error' "$dir/build.log"
     return 1
   fi
+  echo "$digest" > "$dir/built"
+  echo "build $key took $((SECONDS - start)) s"
 }
 
 run_one() {
   local name=$1 params=$2 seed=$3 cycles=$4 dir=$5 log=$6
-  timeout 3600 "$dir/obj/sim" +test="$name" +seed="$seed" +max_cycles="$cycles" \
+  local start=$SECONDS
+  shift 6
+  timeout 3600 "$dir/obj/sim" +test="$name" +seed="$seed" +max_cycles="$cycles" "$@" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
   if grep -q "^TEST $name seed $seed .* PASS" "$log"; then
-    echo "PASS $name $params seed $seed"
+    echo "PASS $name $params seed $seed ($((SECONDS - start)) s)"
   else
-    echo "FAIL $name $params seed $seed ($log)"
+    echo "FAIL $name $params seed $seed ($((SECONDS - start)) s, $log)"
   fi
 }
 export -f run_one
 
-# entries: name, parameters, seed, max cycles
+# entries: name, parameters, seed, cycle limit, then any plusargs
 mapfile -t entries < <(grep -v -E '^\s*(#|$)' "$list" | awk -v f="$filter" '$1 ~ f')
 declare -A configs=()
 for entry in "${entries[@]}"; do
-  read -r name params seed cycles <<< "$entry"
-  set -- $(expand_params "$params") || exit 2
-  configs["s${1}_p${2}_w${3}_a${4}_i${5}"]="$*"
+  read -r name params seed cycles extra <<< "$entry"
+  key=$(config_of "$params") || exit 2
+  configs[$key]=1
 done
 
-# configurations are built side by side, because each build ends in a long
-# single-threaded compile
+# configurations are built side by side and share the compile jobs
+digest=$(source_digest)
+count=${#configs[@]}
+threads=$(( (build_jobs + count - 1) / (count > 0 ? count : 1) ))
 for key in "${!configs[@]}"; do
-  (build_config ${configs[$key]} && touch "$build/$key/built") &
+  build_config "$key" "$threads" &
 done
 wait
 
@@ -96,24 +139,33 @@ results=$build/results.txt
 : > "$jobs_file"
 : > "$results"
 for entry in "${entries[@]}"; do
-  read -r name params seed cycles <<< "$entry"
-  set -- $(expand_params "$params")
-  key="s${1}_p${2}_w${3}_a${4}_i${5}"
+  read -r name params seed cycles extra <<< "$entry"
+  key=$(config_of "$params")
   log=$build/logs/${name}_${key}_${seed}.log
   if [ ! -f "$build/$key/built" ]; then
     echo "FAIL $name $params seed $seed (build failed)" | tee -a "$results"
   else
-    echo "run_one $name $params $seed $cycles $build/$key $log" >> "$jobs_file"
+    echo "run_one $name $params $seed $cycles $build/$key $log ${extra:-}" >> "$jobs_file"
   fi
 done
 
 xargs -P "$jobs" -I{} bash -c '{}' < "$jobs_file" | tee -a "$results"
 
+# a failure is known only if name, configuration and seed all match an entry
 failed=0
-while read -r verdict name rest; do
+while read -r verdict name params word seed rest; do
   [ "$verdict" = FAIL ] || continue
-  if grep -q -E "^$name(\s|$)" "$known" 2>/dev/null; then
-    echo "known issue: $name"
+  key=$(config_of "$params")
+  matched=0
+  while read -r known_name known_params known_seed reason; do
+    [ "$known_name" = "$name" ] || continue
+    [ "$known_seed" = "$seed" ] || continue
+    [ "$(config_of "$known_params" 2>/dev/null)" = "$key" ] || continue
+    matched=1
+    break
+  done < <(grep -v -E '^\s*(#|$)' "$known" 2>/dev/null)
+  if [ $matched -eq 1 ]; then
+    echo "known issue: $name $params seed $seed"
   else
     failed=1
   fi

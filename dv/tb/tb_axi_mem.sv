@@ -1,6 +1,6 @@
-module tb_axi_mem #(
-    parameter int BANK = 0
-) (
+// The bank number is a port, so that Verilator compiles one model for the four banks.
+module tb_axi_mem (
+    input  int           bank_id,
     input  logic         clk,
     input  logic         rst_n,
     input  logic [  4:0] awid,
@@ -191,9 +191,9 @@ module tb_axi_mem #(
 
   function automatic void violation(input string what, input logic [47:0] address);
     errors++;
-    $display("tb_axi_mem bank %0d cycle %0d time %0t addr %h: protocol error: %s", BANK,
+    $display("tb_axi_mem bank %0d cycle %0d time %0t addr %h: protocol error: %s", bank_id,
              clock_count, $time, address, what);
-    if (stop_on_error) $fatal(1, "tb_axi_mem bank %0d stopped on a protocol error", BANK);
+    if (stop_on_error) $fatal(1, "tb_axi_mem bank %0d stopped on a protocol error", bank_id);
   endfunction
 
   function automatic longint at_least_one(input int value);
@@ -210,7 +210,7 @@ module tb_axi_mem #(
                                         input logic [7:0] len, input logic [2:0] size,
                                         input logic [1:0] burst, input logic [3:0] cache,
                                         input logic [2:0] prot);
-    if (address[7:6] != 2'(BANK)) violation({channel, " address of another bank"}, address);
+    if (address[7:6] != 2'(bank_id)) violation({channel, " address of another bank"}, address);
     if (address[5:0] != 6'd0) violation({channel, " address not line aligned"}, address);
     if (len != 8'd1) violation($sformatf("%s len %0d, expected 1", channel, len), address);
     if (size != 3'd5) violation($sformatf("%s size %0d, expected 5", channel, size), address);
@@ -436,9 +436,14 @@ module tb_axi_mem #(
   end
 
   // nothing may be offered while the block is held in reset
+  // The check starts at the second edge in reset. A reset already low at the first edge gives the
+  // block's synchronized reset no falling edge in simulation, so its flops clear only at that edge.
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n && (arvalid || awvalid || wvalid))
+    if (!rst_n && reset_edge_seen && (arvalid || awvalid || wvalid))
       violation("valid asserted during reset", arvalid ? araddr : awaddr);
+    reset_edge_seen <= !rst_n;
   end
 
 endmodule

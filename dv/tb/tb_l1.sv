@@ -1,6 +1,7 @@
-module tb_l1 #(
-    parameter int CORE = 0
-) (
+// The core number is a port, not a parameter, so that Verilator compiles one model for all eight
+// cores.
+module tb_l1 (
+    input  int           core_id,
     input  logic         clk,
     input  logic         rst_n,
     output logic         req_valid,
@@ -135,7 +136,7 @@ module tb_l1 #(
   endfunction
 
   function automatic void error(input logic [47:0] addr, input string text);
-    yl2_ref_fail(CORE, longint'(addr), text);
+    yl2_ref_fail(core_id, longint'(addr), text);
   endfunction
 
   function automatic bit held(input logic [41:0] line);
@@ -181,7 +182,7 @@ module tb_l1 #(
     entry.data = data;
     entry.poison = poison;
     pending[addr[47:6]] = entry;
-    yl2_ref_issue(CORE, int'(opcode), longint'(addr), data, mask, int'(amo_op), int'(amo_size));
+    yl2_ref_issue(core_id, int'(opcode), longint'(addr), data, mask, int'(amo_op), int'(amo_size));
     send(opcode, addr, data, mask, poison, beats, amo_op, amo_size, two_beats);
   endfunction
 
@@ -207,8 +208,8 @@ module tb_l1 #(
 
   function automatic bit make_room();
     logic [41:0] victim;
-    if (lines.size() < capacity[CORE]) return 1'b1;
-    if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+    if (lines.size() < capacity[core_id]) return 1'b1;
+    if (outstanding() >= max_outstanding[core_id]) return 1'b0;
     if (!pick_victim(victim)) return 1'b0;
     evict(victim);
     return 1'b1;
@@ -222,7 +223,7 @@ module tb_l1 #(
     word  = int'(addr[5:3]);
     entry = lines[line];
     store_sequence++;
-    entry.data[64*word+:64] = {4'hA, 4'(CORE), 56'(store_sequence)};
+    entry.data[64*word+:64] = {4'hA, 4'(core_id), 56'(store_sequence)};
     entry.state = 2'(ST_M);
     if (entry.poison[word/4]) begin
       entry.written[8*word+:8] = 8'hff;
@@ -233,7 +234,7 @@ module tb_l1 #(
     end
     lines[line] = entry;
     stores++;
-    yl2_ref_owner_line(CORE, longint'(line), entry.data, int'(entry.poison));
+    yl2_ref_owner_line(core_id, longint'(line), entry.data, int'(entry.poison));
   endfunction
 
   function automatic void do_load(input logic [47:0] addr);
@@ -242,8 +243,8 @@ module tb_l1 #(
     entry = lines[addr[47:6]];
     word  = int'(addr[5:3]);
     load_hits++;
-    last_load[CORE] = entry.data[64*word+:64];
-    yl2_ref_load(CORE, longint'(addr), longint'(entry.data[64*word+:64]),
+    last_load[core_id] = entry.data[64*word+:64];
+    yl2_ref_load(core_id, longint'(addr), longint'(entry.data[64*word+:64]),
                  int'(entry.poison[word/4]));
   endfunction
 
@@ -254,7 +255,7 @@ module tb_l1 #(
       if (lines.exists(line)) lines.delete(line);
       return 1'b1;
     end
-    if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+    if (outstanding() >= max_outstanding[core_id]) return 1'b0;
     evict(line);
     return 1'b0;
   endfunction
@@ -271,8 +272,8 @@ module tb_l1 #(
           do_load(command.addr);
           return 1'b1;
         end
-        if (outstanding() >= max_outstanding[CORE] || !make_room()) return 1'b0;
-        if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id] || !make_room()) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id]) return 1'b0;
         lines[line] = '0;
         issue(OPC_READ_SHARED, {line, 6'd0}, '0, '0, '0, 1'b0, '0, 1'b0, 1'b0, 1'b0, command.addr);
         return 1'b1;
@@ -284,31 +285,31 @@ module tb_l1 #(
           do_store(command.addr);
           return 1'b1;
         end
-        if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id]) return 1'b0;
         if (held(line)) begin
           issue(OPC_UPGRADE, {line, 6'd0}, '0, '0, '0, 1'b0, '0, 1'b0, 1'b0, 1'b1, command.addr);
           return 1'b1;
         end
         if (!make_room()) return 1'b0;
-        if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id]) return 1'b0;
         lines[line] = '0;
         issue(OPC_READ_UNIQUE, {line, 6'd0}, '0, '0, '0, 1'b0, '0, 1'b0, 1'b0, 1'b1, command.addr);
         return 1'b1;
       end
 
       CMD_READ_UNCACHED: begin
-        if (!clear_line(line) || outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (!clear_line(line) || outstanding() >= max_outstanding[core_id]) return 1'b0;
         issue(OPC_READ_UNCACHED, {line, 6'd0}, '0, '0, '0, 1'b0, '0, 1'b0, 1'b0, 1'b0, '0);
         return 1'b1;
       end
 
       CMD_WRITE_UNCACHED: begin
-        if (!clear_line(line) || outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (!clear_line(line) || outstanding() >= max_outstanding[core_id]) return 1'b0;
         mask = command.mask;
         if (!command.two_beats) mask = command.addr[5] ? {mask[63:32], 32'd0} : {32'd0, mask[31:0]};
         for (int word = 0; word < 8; word++) begin
           write_sequence++;
-          data[64*word+:64] = {4'hB, 4'(CORE), 56'(write_sequence)};
+          data[64*word+:64] = {4'hB, 4'(core_id), 56'(write_sequence)};
         end
         issue(OPC_WRITE_UNCACHED, command.addr, data, mask, '0, command.two_beats, '0, 1'b0,
               command.two_beats, 1'b0, '0);
@@ -317,7 +318,7 @@ module tb_l1 #(
 
       CMD_ATOMIC: begin
         logic [47:0] addr;
-        if (!clear_line(line) || outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (!clear_line(line) || outstanding() >= max_outstanding[core_id]) return 1'b0;
         addr = command.addr;
         addr[1:0] = 2'd0;
         if (command.amo_size) addr[2] = 1'b0;
@@ -332,7 +333,7 @@ module tb_l1 #(
       CMD_EVICT: begin
         if (pending.exists(line)) return 1'b0;
         if (!held(line)) return 1'b1;
-        if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id]) return 1'b0;
         evict(line);
         return 1'b1;
       end
@@ -340,7 +341,7 @@ module tb_l1 #(
       // an eviction of a line this L1 does not hold, whose data the L2 must discard
       CMD_EVICT_ANYWAY: begin
         if (pending.exists(line) || held(line)) return 1'b0;
-        if (outstanding() >= max_outstanding[CORE]) return 1'b0;
+        if (outstanding() >= max_outstanding[core_id]) return 1'b0;
         if (lines.exists(line)) lines.delete(line);
         for (int word = 0; word < 8; word++)
         data[64*word+:64] = 64'hDEAD_0000_0000_0000 | 64'(word);
@@ -356,7 +357,7 @@ module tb_l1 #(
         if (lines[held_line].state != 2'(ST_I) && !pending.exists(held_line))
           victims.push_back(held_line);
         foreach (victims[i]) begin
-          if (outstanding() >= max_outstanding[CORE]) break;
+          if (outstanding() >= max_outstanding[core_id]) break;
           evict(victims[i]);
         end
         return lines.size() == 0 && pending.size() == 0;
@@ -380,21 +381,21 @@ module tb_l1 #(
     command.addr = {line, 3'(random_below(8)), 3'd0};
     command.mask = random64();
     command.two_beats = chance(50);
-    total = load_pct[CORE] + store_pct[CORE] + evict_pct[CORE] + read_uncached_pct[CORE] +
-        write_uncached_pct[CORE] + atomic_pct[CORE];
+    total = load_pct[core_id] + store_pct[core_id] + evict_pct[core_id] + read_uncached_pct[core_id] +
+        write_uncached_pct[core_id] + atomic_pct[core_id];
     roll = random_below(total);
-    if (roll < load_pct[CORE]) begin
+    if (roll < load_pct[core_id]) begin
       command.kind = 4'(CMD_LOAD);
-    end else if (roll < load_pct[CORE] + store_pct[CORE]) begin
+    end else if (roll < load_pct[core_id] + store_pct[core_id]) begin
       command.kind = 4'(CMD_STORE);
-    end else if (roll < total - read_uncached_pct[CORE] - write_uncached_pct[CORE] -
-                 atomic_pct[CORE]) begin
+    end else if (roll < total - read_uncached_pct[core_id] - write_uncached_pct[core_id] -
+                 atomic_pct[core_id]) begin
       command.kind = 4'(CMD_EVICT);
     end else if (held(line)) begin
       command.kind = 4'(CMD_LOAD);
-    end else if (roll < total - write_uncached_pct[CORE] - atomic_pct[CORE]) begin
+    end else if (roll < total - write_uncached_pct[core_id] - atomic_pct[core_id]) begin
       command.kind = 4'(CMD_READ_UNCACHED);
-    end else if (roll < total - atomic_pct[CORE]) begin
+    end else if (roll < total - atomic_pct[core_id]) begin
       command.kind = 4'(CMD_WRITE_UNCACHED);
     end else begin
       command.kind = 4'(CMD_ATOMIC);
@@ -450,7 +451,7 @@ module tb_l1 #(
         lines.delete(line);
       end
     end
-    yl2_ref_snoop(CORE, longint'(line), int'(snp_opcode), int'(response.state),
+    yl2_ref_snoop(core_id, longint'(line), int'(snp_opcode), int'(response.state),
                   int'(response.has_data));
     response_queue.push_back(response);
   endfunction
@@ -466,7 +467,7 @@ module tb_l1 #(
       return;
     end
     entry = pending[line];
-    yl2_ref_grant(CORE, longint'(line), int'(gnt_opcode), int'(gnt_state), int'(gnt_has_data),
+    yl2_ref_grant(core_id, longint'(line), int'(gnt_opcode), int'(gnt_state), int'(gnt_has_data),
                   int'(gnt_error), data, int'(poison));
     pending.delete(line);
 
@@ -487,11 +488,11 @@ module tb_l1 #(
         installed.state = gnt_state;
         lines[line] = installed;
         ack.line = line;
-        ack.due = cycle + longint'(random_below(ack_delay_max[CORE] + 1));
+        ack.due = cycle + longint'(random_below(ack_delay_max[core_id] + 1));
         ack_queue.push_back(ack);
         if (entry.store && gnt_state == 2'(ST_E)) do_store(entry.access_addr);
         if (entry.opcode == OPC_READ_SHARED)
-          last_load[CORE] = installed.data[64*entry.access_addr[5:3]+:64];
+          last_load[core_id] = installed.data[64*entry.access_addr[5:3]+:64];
       end
       default: ;
     endcase
@@ -539,14 +540,14 @@ module tb_l1 #(
   endfunction
 
   function automatic void report();
-    $display("  core %0d: %0d grants, %0d snoops, %0d stores, %0d load hits", CORE, grants, snoops,
+    $display("  core %0d: %0d grants, %0d snoops, %0d stores, %0d load hits", core_id, grants, snoops,
              stores, load_hits);
   endfunction
 
   function automatic void dump();
     foreach (pending[line])
-    $display("  core %0d: opcode %0d to line %h outstanding", CORE, pending[line].opcode, line);
-    $display("  core %0d: %0d lines, %0d messages to send, %0d snoop responses, %0d acks", CORE,
+    $display("  core %0d: opcode %0d to line %h outstanding", core_id, pending[line].opcode, line);
+    $display("  core %0d: %0d lines, %0d messages to send, %0d snoop responses, %0d acks", core_id,
              lines.size(), send_queue.size(), response_queue.size(), ack_queue.size());
   endfunction
 
@@ -561,7 +562,7 @@ module tb_l1 #(
     grant_beat = 1'b0;
     store_sequence = 0;
     write_sequence = 0;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 8) ^ longint'(CORE) ^ 64'd1;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 8) ^ longint'(core_id) ^ 64'd1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -637,9 +638,9 @@ module tb_l1 #(
       if (ack_valid && ack_ready) void'(ack_queue.pop_front());
 
       // stimulus
-      if (cmd_queue[CORE].size() > 0) begin
-        if (execute(cmd_queue[CORE][0])) void'(cmd_queue[CORE].pop_front());
-      end else if (random_on[CORE] && chance(issue_pct[CORE])) begin
+      if (cmd_queue[core_id].size() > 0) begin
+        if (execute(cmd_queue[core_id][0])) void'(cmd_queue[core_id].pop_front());
+      end else if (random_on[core_id] && chance(issue_pct[core_id])) begin
         random_command();
       end
 
@@ -652,10 +653,10 @@ module tb_l1 #(
       end else begin
         ack_valid <= 1'b0;
       end
-      snp_ready <= chance(snoop_ready_pct[CORE]);
-      gnt_ready <= !grant_hold[CORE] && chance(grant_ready_pct[CORE]);
+      snp_ready <= chance(snoop_ready_pct[core_id]);
+      gnt_ready <= !grant_hold[core_id] && chance(grant_ready_pct[core_id]);
       busy <= pending.size() != 0 || send_queue.size() != 0 || response_queue.size() != 0 ||
-          ack_queue.size() != 0 || cmd_queue[CORE].size() != 0 || grant_beat;
+          ack_queue.size() != 0 || cmd_queue[core_id].size() != 0 || grant_beat;
     end
   end
 

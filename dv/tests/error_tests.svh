@@ -770,17 +770,11 @@
     err_expect_memory(addr, 2'b00, newer, 8'hFF, "victim with newer data in core 0");
   endtask
 
-  task automatic error_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "err_axi_poison": test_err_axi_poison();
-      "err_atomic_poison": test_err_atomic_poison();
-      "err_data_single": test_err_data_single();
-      "err_data_double": test_err_data_double();
-      "err_tag_single": test_err_tag_single();
-      "err_tag_stuck": test_err_tag_stuck();
-      "err_merge_ecc": test_err_merge_ecc();
-      "err_victim_newer": test_err_victim_newer();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `TB_TEST(err_axi_poison, test_err_axi_poison())
+  `TB_TEST(err_atomic_poison, test_err_atomic_poison())
+  `TB_TEST(err_data_single, test_err_data_single())
+  `TB_TEST(err_data_double, test_err_data_double())
+  `TB_TEST(err_tag_single, test_err_tag_single())
+  `TB_TEST(err_tag_stuck, test_err_tag_stuck())
+  `TB_TEST(err_merge_ecc, test_err_merge_ecc())
+  `TB_TEST(err_victim_newer, test_err_victim_newer())

@@ -307,12 +307,6 @@
                              PERF_HIT_LATENCY_TARGET));
   endtask
 
-  task automatic perf_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "perf_hit_bandwidth": test_perf_hit_bandwidth();
-      "perf_stream": test_perf_stream();
-      "perf_hit_latency": test_perf_hit_latency();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `TB_TEST(perf_hit_bandwidth, test_perf_hit_bandwidth())
+  `TB_TEST(perf_stream, test_perf_stream())
+  `TB_TEST(perf_hit_latency, test_perf_hit_latency())

@@ -205,11 +205,5 @@
     wait_idle(32);
   endtask
 
-  task automatic reset_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "reset_first_access": test_reset_first_access();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `TB_TEST(reset_mid_traffic, test_reset_mid_traffic())
+  `TB_TEST(reset_first_access, test_reset_first_access())

@@ -5,7 +5,7 @@ build=${1:-$root/build/unitverif/lookup}
 mkdir -p "$build"
 cd "$root"
 
-tests="mix same_line hit_drain credit_block wb_park rrpv_hazard few_entries"
+tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -13,7 +13,7 @@ verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_ram_1r1w.v \
   rtl/lib/yl2_ram_sp.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v \
   rtl/bank/yl2_repl.v rtl/bank/yl2_dir.v rtl/bank/yl2_tagpipe_inq.v \
-  rtl/bank/yl2_tagpipe_dec.v rtl/bank/yl2_tagpipe.v \
+  rtl/bank/yl2_tagpipe_dec.v rtl/bank/yl2_tagpipe_svc.v rtl/bank/yl2_tagpipe.v \
   dv/sva/yl2_tagpipe_sva.sv dv/sva/yl2_dir_sva.sv dv/sva/yl2_repl_sva.sv \
   dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
   dv/unit/lookup/tb_lookup.sv > "$build/build.log" 2>&1 ||
