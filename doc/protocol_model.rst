@@ -16,11 +16,12 @@ Message model
 The home is one bank with one way for two lines, so that either line can be
 chosen as the victim of a miss to the other. The agents are L1 cores with MESI
 state and an eviction buffer, and an uncached agent without an L1 that sends
-ReadUncached, partial WriteUncached and Atomic. The uncached agent stands for
-the I/O port and for a core sending those requests to a line it does not
-hold, which the home cannot tell apart. Data is a counter per line (two
-values), incremented by every store, partial write and Atomic. A ghost copy of
-the latest value is kept per line.
+ReadUncached, partial and full-line WriteUncached and Atomic. The uncached
+agent stands for the I/O port and for a core sending those requests to a line
+it does not hold, which the home cannot tell apart. It keeps up to
+``IO_REQUESTS`` line requests in flight, at most one per line. Data is a
+counter per line (two values), incremented by every store, write and Atomic.
+A ghost copy of the latest value is kept per line.
 
 .. list-table:: Channels in the message model
    :header-rows: 1
@@ -130,8 +131,8 @@ model set the size.
      - left out
    * - ``yl2_msg``
      - two cores, one uncached agent, two lines in one way, two data values,
-       one request or eviction in flight per agent, acknowledge window of one
-       grant per core, snoop queue of two per core
+       one request or eviction in flight per agent (``IO_REQUESTS`` 1),
+       acknowledge window of one grant per core, snoop queue of two per core
      - A third core, so no transaction has two other sharers to snoop. A
        second request of one agent while its first is in flight (requests of
        one source to different lines are order free, so their races are those
@@ -140,6 +141,10 @@ model set the size.
        data buffers, which never bind at this size. Poison, ECC, maintenance,
        prefetch and class masks. Victim writes to memory are done at the
        completion, so the forwarding from the writeback buffer is not checked.
+       Two I/O line requests in flight, which the run with ``IO_REQUESTS`` 2
+       covers up to its stop (see the results), and two I/O requests of one
+       line (see the open points). The I/O port's burst splitting, same-ID
+       order and write response, which are not messages of the core protocol.
    * - ``yl2_pipe``
      - one set of two ways, three lines, two entries, one writeback entry,
        completion queue of one place, one merge per entry, two requesters,
@@ -169,9 +174,17 @@ The run size is what ``make model`` checks.
      - time
      - result
    * - ``yl2_msg``, run size
+     - 1,322,305
+     - 376 s on two threads
+     - no error
+   * - ``yl2_msg``, run size before the full-line write was added
      - 1,110,695
      - 65 s
      - no error
+   * - ``yl2_msg``, two I/O requests in flight
+     - more than 3,020,000
+     - stopped after 838 s
+     - no error up to the stop
    * - ``yl2_msg``, two cores, window of two
      - 6,433,087
      - 492 s
@@ -214,6 +227,10 @@ Message model:
   is full (see the second counterexample).
 * The eviction buffer answers every snoop by the snoop response table until
   the eviction is granted, dirty data included.
+* A full-line WriteUncached takes the same path through the home as a partial
+  one: every sharer is snooped with SnoopInvalidate and the owner's data is
+  merged under the write. Only the check that the merge reads the latest value
+  is left out for it, because the write replaces every byte.
 * A WriteUncached or Atomic on a line with sharers opens a hit transaction
   that invalidates them and leaves the line with no sharers and no owner. The
   request is then looked up again and performed as a hit. On a miss the fill
@@ -255,6 +272,12 @@ Open points
   acknowledgement also holds the snoops behind it to other lines. This cannot
   deadlock, because grants and acknowledgements never wait for snoops (rule
   3), and the message model found no deadlock with two snoops queued per core.
+* The I/O port can have two line requests of one line outstanding at once (two
+  bursts on different IDs, or a read and a write). The interface specification
+  binds only the cores to one outstanding request per line, and does not say
+  whether the port holds the second request back or how two grants of one
+  line to source 8 are told apart. The message model keeps one I/O request per
+  line.
 
 Counterexamples
 ---------------

@@ -3,6 +3,7 @@ const
   VALUE_COUNT: 2;
   SNOOP_SLOTS: 2;
   WINDOW_SLOTS: 1;
+  IO_REQUESTS: 1;
 
 type
   Core: scalarset(CORE_COUNT);
@@ -30,6 +31,7 @@ type
     valid: boolean;
     opcode: Opcode;
     data: Value;
+    full: boolean;
   end;
 
   Grant: record
@@ -213,9 +215,18 @@ begin
   return exists l: Line do l1[c][l].pending endexists;
 end;
 
+-- the I/O port keeps several line requests in flight, at most one per line
 function io_busy(): boolean;
+var
+  count: 0..2;
 begin
-  return exists l: Line do io_pending[l] endexists;
+  count := 0;
+  for l: Line do
+    if io_pending[l] then
+      count := count + 1;
+    endif;
+  endfor;
+  return count >= IO_REQUESTS;
 end;
 
 function window_used(c: Core): WindowCount;
@@ -461,8 +472,12 @@ begin
       endfor;
       start_transaction(s, l, m.opcode, false, targets, SNOOP_INVALIDATE);
     else
-      -- the merge must see the latest value of the line
-      assert way.data = latest[l] "uncached write merges into stale data";
+      -- a partial write must merge into the latest value of the line
+      if m.opcode = ATOMIC then
+        assert way.data = latest[l] "uncached write merges into stale data";
+      elsif !m.full then
+        assert way.data = latest[l] "uncached write merges into stale data";
+      endif;
       if m.opcode = ATOMIC then
         send_grant(s, l, ATOMIC, GNT_I, true, way.data);
       else
@@ -737,7 +752,7 @@ endruleset;
 ruleset l: Line do
 
   rule "io issues ReadUncached"
-    !io_busy()
+    !io_busy() & !io_pending[l]
   ==>
   begin
     io_pending[l] := true;
@@ -747,17 +762,29 @@ ruleset l: Line do
   endrule;
 
   rule "io issues a partial WriteUncached"
-    !io_busy()
+    !io_busy() & !io_pending[l]
   ==>
   begin
     io_pending[l] := true;
     io_opcode[l] := WRITE_UNCACHED;
     io_request[l].valid := true;
     io_request[l].opcode := WRITE_UNCACHED;
+    io_request[l].full := false;
+  endrule;
+
+  rule "io issues a full-line WriteUncached"
+    !io_busy() & !io_pending[l]
+  ==>
+  begin
+    io_pending[l] := true;
+    io_opcode[l] := WRITE_UNCACHED;
+    io_request[l].valid := true;
+    io_request[l].opcode := WRITE_UNCACHED;
+    io_request[l].full := true;
   endrule;
 
   rule "io issues Atomic"
-    !io_busy()
+    !io_busy() & !io_pending[l]
   ==>
   begin
     io_pending[l] := true;

@@ -1,0 +1,229 @@
+// I/O port requests, source 8. Built as part of yl2_ref.c, whose line table,
+// word histories and write search it uses.
+
+#define IO_SOURCE 8
+#define IO_ORDER_OPS 9
+#define IO_ORDER_EXTRA 4
+
+static int io_match(word_t value, word_t target, uint8_t bytes) {
+  uint64_t lanes = 0;
+  if (value.poison != target.poison) return 0;
+  if (value.poison) return 1;
+  for (int byte = 0; byte < 8; byte++)
+    if ((bytes >> byte) & 1) lanes |= 0xFFull << (8 * byte);
+  return ((value.value ^ target.value) & lanes) == 0;
+}
+
+// pending writes applied in any order, to a depth, compared on some bytes
+static int io_search(word_t value, int word, op_t **ops, int count, unsigned used, int depth,
+                     word_t target, uint8_t bytes) {
+  if (io_match(value, target, bytes)) return 1;
+  if (depth == 0) return 0;
+  for (int i = 0; i < count; i++) {
+    if ((used >> i) & 1) continue;
+    if (io_search(op_apply(ops[i], word, value), word, ops, count, used | (1u << i), depth - 1,
+                  target, bytes))
+      return 1;
+  }
+  return 0;
+}
+
+// every write of an open group applied, with pending writes placed among them. A
+// pending write issued before a group write was granted may come ahead of it.
+static int order_search(word_t value, int word, op_t **ops, const uint64_t *entered, int count,
+                        unsigned used, unsigned need, int depth, word_t target, uint8_t bytes,
+                        unsigned *found) {
+  if ((used & need) == need && io_match(value, target, bytes)) {
+    *found = used;
+    return 1;
+  }
+  if (depth == 0) return 0;
+  for (int i = 0; i < count; i++) {
+    int allowed = 1;
+    if ((used >> i) & 1) continue;
+    for (int j = 0; j < count; j++)
+      if (j != i && !((used >> j) & 1) && entered[j] < ops[i]->issued) allowed = 0;
+    if (!allowed) continue;
+    if (order_search(op_apply(ops[i], word, value), word, ops, entered, count, used | (1u << i),
+                     need, depth - 1, target, bytes, found))
+      return 1;
+  }
+  return 0;
+}
+
+// a write granted long after it was performed (an I/O write answers at the end of
+// its burst) may sit under L2 writes that were committed before it
+static int reorder_reachable(line_t *entry, int word, const op_t *self, word_t target,
+                             uint8_t bytes, unsigned *found, op_t **ops, int *group_count) {
+  word_state_t *state = &entry->words[word];
+  uint64_t entered[IO_ORDER_OPS];
+  int count = 0;
+  unsigned need;
+  unsigned local_found = 0;
+  op_t *local_ops[IO_ORDER_OPS];
+  op_t *pending[OPS];
+  int pending_count;
+
+  if (!ops) ops = local_ops;
+  if (!found) found = &local_found;
+  if (state->group_count == 0 || state->base_count == 0) return 0;
+  for (int i = 0; i < state->group_count && count < IO_ORDER_OPS; i++) {
+    ops[count] = &state->group[i];
+    entered[count++] = state->group[i].entered;
+  }
+  need = (1u << count) - 1;
+  if (group_count) *group_count = count;
+  pending_count = pending_ops(entry, word, self, pending);
+  for (int i = 0; i < pending_count && count < IO_ORDER_OPS; i++) {
+    ops[count] = pending[i];
+    entered[count++] = NEVER;
+  }
+  for (int b = 0; b < state->base_count; b++)
+    if (order_search(state->group_base[b], word, ops, entered, count, 0, need,
+                     state->group_count + IO_ORDER_EXTRA, target,
+                     bytes, found))
+      return 1;
+  return 0;
+}
+
+// a grant of S or E that only such an order explains: the pending writes it shows are
+// absorbed and the word collapses to what was seen
+static int reorder_observed(line_t *entry, int word, word_t seen) {
+  op_t *ops[IO_ORDER_OPS];
+  unsigned found = 0;
+  int group_count = 0;
+  word_state_t *state = &entry->words[word];
+  if (!reorder_reachable(entry, word, NULL, seen, 0xFF, &found, ops, &group_count)) return 0;
+  for (int i = group_count; i < IO_ORDER_OPS; i++)
+    if ((found >> i) & 1) ops[i]->absorbed |= 1u << word;
+  group_clear(state);
+  state->base_count = 0;
+  set_current(state, &seen, 1);
+  return 1;
+}
+
+// when each word of a line last took an I/O write, by line
+typedef struct io_mark_s {
+  uint64_t line;
+  uint64_t committed[WORDS];
+  struct io_mark_s *next;
+} io_mark_t;
+
+static io_mark_t *io_marks[4096];
+
+static io_mark_t *io_mark(uint64_t line) {
+  unsigned index = (unsigned)((line ^ (line >> 12)) & 4095);
+  io_mark_t *mark;
+  for (mark = io_marks[index]; mark; mark = mark->next)
+    if (mark->line == line) return mark;
+  mark = (io_mark_t *)calloc(1, sizeof *mark);
+  mark->line = line;
+  mark->next = io_marks[index];
+  io_marks[index] = mark;
+  return mark;
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// a line write of an I/O burst, open from the address handshake
+int yl2_io_write_open(long long line_in, const svBitVecVal *data, const svBitVecVal *mask) {
+  uint64_t line = (uint64_t)line_in;
+  line_t *entry = find_line(line, 1);
+  for (int slot = 0; slot < OPS; slot++) {
+    op_t *op = &entry->ops[slot];
+    if (op->used) continue;
+    memset(op, 0, sizeof *op);
+    op->used = 1;
+    op->core = IO_SOURCE;
+    op->opcode = OPC_WRITE_UNCACHED;
+    op->issued = now;
+    for (int word = 0; word < WORDS; word++) {
+      op->data[word] = ((uint64_t)data[2 * word + 1] << 32) | data[2 * word];
+      op->mask[word] = (uint8_t)((mask[word / 4] >> (8 * (word % 4))) & 0xFF);
+    }
+    return slot;
+  }
+  fail(IO_SOURCE, line << 6, 0, 0, "reference model op table full");
+  return -1;
+}
+
+// the write response: the line write is visible to every agent from now on
+void yl2_io_write_commit(long long line_in, int slot) {
+  line_t *entry = find_line((uint64_t)line_in, 0);
+  op_t *op;
+  io_mark_t *mark;
+  word_t prior[WORDS][HISTORY];
+  int prior_count[WORDS];
+  if (!entry || slot < 0 || slot >= OPS || !entry->ops[slot].used) return;
+  op = &entry->ops[slot];
+
+  // another I/O write committed to the word since this one's address handshake
+  // may have been performed after it and overwritten it, so the values before
+  // the commit stay possible
+  mark = io_mark(entry->line);
+  for (int word = 0; word < WORDS; word++) {
+    prior_count[word] = 0;
+    if (!op_touches(op, word) || ((op->absorbed >> word) & 1)) continue;
+    if (mark->committed[word] > op->issued)
+      prior_count[word] = current_values(&entry->words[word], prior[word]);
+    mark->committed[word] = now;
+  }
+  commit_op(entry, op, NULL);
+  for (int word = 0; word < WORDS; word++) {
+    word_t values[2 * HISTORY];
+    int count;
+    if (!prior_count[word]) continue;
+    count = current_values(&entry->words[word], values);
+    for (int i = 0; i < prior_count[word] && count < CANDIDATES; i++) values[count++] = prior[word][i];
+    set_current(&entry->words[word], values, count);
+  }
+  op->used = 0;
+}
+
+// one read beat: the enabled lanes hold values of their words seen since the address
+// handshake, or reachable through writes in flight. SLVERR stands for a poisoned beat.
+void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, int slverr,
+                       long long from) {
+  uint64_t addr = (uint64_t)addr_in & 0xFFFFFFFFFFE0ull;
+  line_t *entry = find_line(addr >> 6, 1);
+  int half = (int)((addr >> 5) & 1);
+
+  for (int index = 0; index < 4; index++) {
+    int word = 4 * half + index;
+    uint8_t bytes = (uint8_t)(((unsigned)lanes >> (8 * index)) & 0xFF);
+    word_state_t *state = &entry->words[word];
+    word_t target;
+    word_t bases[HISTORY];
+    op_t *ops[OPS];
+    int base_count;
+    int count;
+    int depth;
+    int matched = 0;
+
+    if (!bytes) continue;
+    target.value = ((uint64_t)data[2 * index + 1] << 32) | data[2 * index];
+    target.poison = slverr != 0;
+    base_count = window_values(state, (uint64_t)from, bases);
+    count = pending_ops(entry, word, NULL, ops);
+    depth = count < SEARCH_DEPTH ? count : SEARCH_DEPTH;
+    for (int b = 0; b < base_count && !matched; b++)
+      matched = io_search(bases[b], word, ops, count, 0, depth, target, bytes);
+    if (!matched) matched = reorder_reachable(entry, word, NULL, target, bytes, NULL, NULL, NULL);
+    if (!matched) {
+      word_t expected[HISTORY];
+      current_values(state, expected);
+      fail(IO_SOURCE, word_addr(entry->line, word), expected[0].value, target.value,
+           "I/O read %s outside its window (lanes %02x)",
+           slverr ? "SLVERR on a beat that is not poisoned" : "data", bytes);
+      if (!slverr && expected[0].poison)
+        fail(IO_SOURCE, word_addr(entry->line, word), 1, 0, "I/O read of a poisoned word is OKAY");
+      show_word(entry, word);
+    }
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif
