@@ -1,0 +1,29 @@
+# OpenROAD flow configuration of the full design. syn/run.sh sets YL2_SRC (a
+# copy of the tree) and YL2_FILES (the expanded file list) before calling it.
+export PLATFORM = asap7
+export DESIGN_NAME = yl2_top
+export DESIGN_NICKNAME = yl2
+
+export VERILOG_FILES = $(YL2_FILES)
+export VERILOG_INCLUDE_DIRS = $(YL2_SRC)/rtl/include
+export VERILOG_DEFINES = -D YL2_SYNTH
+export VERILOG_TOP_PARAMS = SETS 512
+export SDC_FILE = $(YL2_SRC)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# slow corner for synthesis and timing, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,17 @@
+current_design yl2_top
+
+set clk_period 2353
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Every port is assumed to be launched or captured by a register next to
+# the block, with 30% of the period outside at most and 5% at least.
+set io_max [expr {$clk_period * 0.30}]
+set io_min [expr {$clk_period * 0.05}]
+set inputs [all_inputs -no_clocks]
+
+set_input_delay -clock clk -max $io_max $inputs
+set_input_delay -clock clk -min $io_min $inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+set_load 0.002 [all_outputs]
