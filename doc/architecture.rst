@@ -205,8 +205,11 @@ Bank pipeline
        issue, grant issue count to ``yl2_snoop``
 
 Lookup sources in priority order are replays of parked requests, evictions,
-new requests (round robin over sources), prefetches, and maintenance with
-scrub. Maintenance and scrub get a lookup at least once every 16 cycles.
+new requests (round robin over sources, prefetches among them), and the
+service lookups of maintenance, flush and scrub. A service lookup is issued
+when the input queue offers nothing. After waiting 15 cycles it takes T0 ahead
+of the queue, so maintenance and scrub get a lookup at least once every 16
+cycles in which T0 may issue.
 
 T0 takes the grant credits a request may need: one grant-with-data credit for
 ReadShared, ReadUnique, ReadUncached and Atomic, one grant-without-data credit
@@ -221,6 +224,10 @@ entries, which writes one way's tag and state in a cycle in which T4 does not
 write. T0 issues no lookup while the queue is full. A completion write is
 bypassed into every lookup in T1 to T4 whose set it touches, so a T4 row write
 never restores a way's old state. A T4 write that changes nothing is dropped.
+When the head of the queue has waited four cycles behind T4 writes, T0 issues
+nothing until the queue is empty. The bubbles reach T4 four cycles later, so
+a completion write is in the array at most 25 cycles after it entered the
+queue.
 
 A lookup sees the MSHR allocations of older lookups (the one in T3 by a line
 compare inside the tagpipe, older ones through the CAM) and every row write
@@ -271,6 +278,11 @@ Outcomes of T3
      - a correctable tag or state error in the set
      - corrected row written at T4, request looked up again once
 
+A prefetch whose line is present or held by an entry (or by the lookup in T4)
+is dropped without a snoop. Otherwise it is an allocating miss that sends no
+grant, and its fill leaves the line with no sharer. Like a request it parks
+when no entry, way or writeback entry is free.
+
 Parked and merged requests are replayed in the order of their arrival at the
 bank. A request whose wake event (the retirement of its entry, of any entry or of an
 entry of its set, or a freed writeback entry) happened while it was between T2
@@ -300,6 +312,72 @@ and the victim line until then. The victim line leaves the CAM when the
 completion write is in the array, and a later miss on it is served from the
 writeback buffer while its write is open.
 
+Maintenance, flush and scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``yl2_tagpipe_svc`` holds the three services. Each has its own state (ready,
+in the pipeline, parked on a wake event, or draining), and T0 takes
+maintenance first, then flush, then scrub. A service lookup carries a line
+address whose tag is zero unless the operation names a line. Only an address
+operation uses the CAM result. The other lookups work from the row and from
+the ways that entries reserve (``ms_set_ways_t2`` and the allocation in T4).
+Tag and state errors in a service lookup are handled as in a request, and the
+lookup is then repeated.
+
+An operation by set and way first looks up its set. If the way is valid and
+in service, the operation continues on that way's line by address, otherwise
+it ends. An address operation on a line held by an entry parks on the entry.
+On a present line, snoops are needed when an L1 owns the line (clean) or
+when any L1 holds it (invalidate, clean and invalidate). The action is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - without snoops
+     - with snoops, through the maintenance entry
+   * - clean
+     - a dirty line is read into a writeback entry and its dirty bit is
+       cleared at T4
+     - SnoopDowngrade to the owner, whose data is written to the array. The
+       completion keeps the tag and writes the state with the owner cleared
+       (dirty when data returned), and the operation is looked up again and
+       ends without snoops.
+   * - invalidate
+     - the way is invalidated at T4
+     - SnoopInvalidate to every holder. Snoop data goes to the array copy
+       that is dropped, and the completion invalidates the way.
+   * - clean and invalidate
+     - a dirty line is read into a writeback entry, and the way is
+       invalidated at T4
+     - SnoopInvalidate to every holder. A writeback entry waits for the
+       snoops and takes the array copy (if dirty) and the snoop data, and the
+       completion invalidates the way.
+
+An operation that needs the maintenance entry or a writeback entry that is
+not free parks until one is freed. ``bk_mnt_done`` is pulsed once the
+operation's lookup has ended, the maintenance entry it took has retired and
+the writeback entry it took is free again (``mm_wb_freed_idx``).
+
+The flush walk looks up sets 0 to ``SETS`` - 1 in order and handles one way
+per lookup, the lowest valid in-service way of the set not yet handled. A
+way that no L1 holds is invalidated at T4, after a read into a writeback
+entry when it is dirty. A way that an L1 holds is handled as clean and
+invalidate with snoops. Ways reserved by entries are waited for (the walk
+parks until an entry of the set retires). Walk lookups issue back to back,
+and one that reaches T3 after its set has been finished is ignored, so an
+idle flush is limited by the writeback entries and the write channel. After
+the last set the walk waits until every writeback entry in use at that time
+has been freed, which covers the victims of earlier requests too, and then
+pulses ``bk_flush_done``.
+
+A scrub tick starts the scrub of the next set, and a tick during a set scrub
+is ignored. Each scrub lookup checks and corrects the row like any lookup,
+then sends the lowest valid in-service way not yet scrubbed to ``yl2_data``
+as a scrub request (``tp_dreq_op_t4`` = 4). Ways reserved by entries are
+skipped. The set is finished when no way is left.
+
 Miss entries
 ------------
 
@@ -315,7 +393,20 @@ on it.
 
 Retirement bound: once the memory has returned the last beat of a fill, an
 entry retires within 24 cycles plus the time that its destination holds the
-grant credits.
+grant credits. The completion write's part of it, at most 25 cycles in the
+write queue, is asserted by the mshr checker.
+
+The maintenance entry is allocated with ``tp_alloc_gnt_state_t3`` S for a
+clean, which keeps the tag and applies the snoop responses to the directory
+word it was given, or I for every other use, whose completion invalidates the
+way.
+
+A line whose state is uncorrectable while its tag is intact takes the
+maintenance entry at the lookup that finds it. Every core is sent
+SnoopInvalidate, the writeback entry is reserved with ``tp_wb_poison_t3`` so
+that the line reaches memory poisoned, and the way is taken out of use. A way
+with an uncorrectable state word and no valid line is taken out of use at
+once. The last in-service way of a set is never taken out.
 
 Memory port
 -----------
@@ -330,11 +421,323 @@ the back-invalidation, which replaces the array copy whichever arrives first.
 The write is issued when the entry holds its data and, for an entry that
 waits for a release, after ``ms_wb_release_valid``. An entry that receives no
 data is freed at its release without a write. An entry is freed when its B
-response arrives, and a B error is reported on ``mm_err_*``.
+response arrives, and a B error is reported on ``mm_err_*``. At most one
+entry is freed per cycle, and ``mm_wb_freed_idx`` names it, so the bank can
+tell when the B response of a given writeback has arrived.
 
 A read of a line held in the buffer is served from the youngest entry of that
 line whose B has not returned, once that entry's data is complete, and never
 goes to memory. A second write of a line waits for the B of the first.
+
+Fill beats go to the miss entries only while ``yl2_data`` has a fill line
+buffer for them. ``yl2_mem`` holds one credit for each of the
+``YL2_FILL_LINES`` (4) buffers. A line takes a credit with its first beat and
+keeps it until its last beat has been passed on, and ``dt_fill_free`` returns
+credits as buffers are freed. Every R beat is also written into a fill store
+of 64 beats, one place per read ID and beat, so a beat that finds no credit,
+or a cycle already used by another beat, waits there while ``rready`` stays
+high. The output carries one beat per cycle, chosen in this order: an R beat of
+a line that holds a credit, or the first beat of a new line when no stored line
+waits, then the second beat of a stored line, then a beat forwarded from the
+writeback buffer, then the first beat of a stored line that waits for a credit
+(round robin over the IDs). The first beat of a line always leaves before its
+second, and a forwarded line also takes a credit.
+
+I/O port
+--------
+
+``yl2_iop`` turns AXI4 bursts into line requests of source 8 and the grants
+of those requests back into R beats and B responses. Reads and writes have
+their own transaction tables and walkers, and meet only at the request lane
+and in the table of lines in flight. No part of the port handles one
+transaction at a time: every walker moves one AXI beat per cycle, and up to
+32 line requests are in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``yl2_iop_rd``
+     - read transaction table, splitter, reorder storage, R walker
+   * - ``yl2_iop_wr``
+     - write transaction table, W walker and line gathering, B
+   * - ``yl2_iop_issue``
+     - lines in flight, same-line hold, request credits, request lane
+   * - ``yl2_iop_gnt``
+     - per-bank grant buffers and their merge
+   * - ``yl2_iop_beat``
+     - next beat address and byte lanes of INCR, WRAP and FIXED bursts
+   * - ``yl2_iop_check``
+     - illegal burst check at the address handshake
+
+A read burst is walked twice with the same ``yl2_iop_beat`` logic, once to send
+its line requests and once to return its beats, so the two walks agree on where
+each run of beats in one line begins. A write burst is walked once, as its data
+arrives. Only address bits [11:0] are walked, because no legal burst crosses a
+4 KiB boundary. An illegal burst is marked at its address handshake and sends
+no line request.
+
+Reads
+~~~~~
+
+The read table holds eight transactions as a ring with three pointers: the
+tail (AR handshake), the splitter and the head (R). The splitter walks the
+burst a beat a cycle. At the first beat of every run in one line it takes the
+next of 16 reorder slots and pushes the line and slot into a two-entry queue
+towards ``yl2_iop_issue``. It stalls when no slot is free. The R walker starts
+a transaction only after the splitter has begun it, so a table entry is never
+freed under the splitter.
+
+The reorder storage is a ``yl2_ram_1r1w`` of 32 rows of 256 bits, row {slot,
+beat}. Grant beats are written as they arrive, and a ready flag and a poison
+flag per row and an error flag per slot are kept in flops. Slots are freed in
+allocation order by the R walker at the last beat of each run, which waits for
+both beats of the grant even when the run needs one, so no late beat lands in a
+freed slot. The R walker issues a beat when its row is ready and the R output
+queue has room for it and for the beat read in the previous cycle. The queue
+has three places, so a beat can be read every cycle while another waits on the
+channel and a stalled R channel loses nothing. The beat read from the array is
+masked to the lanes of the transfer in the cycle after the read and written to
+the output queue, whose flops drive the R channel.
+
+Because slots are allocated and freed in one order, R returns transactions in
+the order of their AR handshakes across all IDs.
+
+Writes
+~~~~~~
+
+The write table holds eight transactions with a tail (AW handshake), a walk
+pointer (W) and a head (B). ``wready`` is high while the walk pointer has a
+transaction and, on the last beat of a run, while the two-entry queue
+towards ``yl2_iop_issue`` has room. Each beat's strobes, limited to the lanes
+of the transfer, are merged into a 64-byte gathering register with its byte
+mask, later beats overwriting earlier ones (as FIXED bursts need). The last
+beat of a run pushes the merged line and mask and increments the
+transaction's count of lines not yet granted. A grant decrements it. B is
+loaded for the head transaction once the walk has passed it and its count is
+zero, and is held in the output flops until ``bready``.
+
+Request lane
+~~~~~~~~~~~~
+
+``yl2_iop_issue`` keeps the lines in flight: 16 read entries indexed by slot and
+16 write entries with their transaction number. A request at the head of either
+queue waits while its line matches any entry, so source 8 never has two
+requests to one line in flight and requests to one line are sent in walk
+order. Reads and writes alternate when both are eligible. The chosen request
+enters the send stage, taking its entry at the same time, and the send stage
+drives the request lane. A read is one ReadUncached beat. A write is a
+WriteUncached of two beats when its mask has bytes in both halves of the line,
+otherwise one beat at the half that has them (address bit 5). The first beat
+needs a request credit of its bank (four per bank, returned by
+``bk_req_credit`` through the crossbar).
+
+Grants
+~~~~~~
+
+``yl2_iop_gnt`` holds the reserved grant buffers of destination 8 (eight
+beats and four messages per bank, as at a cport), merges the four
+grant-with-data buffers round robin keeping both beats of a message together,
+and the four grant-without-data buffers round robin, one message a cycle each.
+Credits are returned on the pop of a message's last beat. Both merged streams
+are registered and then matched against the lines in flight: a data beat is
+written to its slot, and a grant without data completes a write line. A grant
+of a ReadUncached without data (not issued by the banks) marks its slot
+failed, so the read returns SLVERR with zero data rather than hang.
+
+.. list-table:: Signals inside ``yl2_iop``
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - width
+     - meaning
+   * - ``rq_valid``, ``rq_ready``, ``rq_line``, ``rq_slot``
+     - rd, issue
+     - 1, 1, 42, 4
+     - read line request and its reorder slot
+   * - ``wq_valid``, ``wq_ready``, ``wq_line``, ``wq_data``, ``wq_mask``, ``wq_txn``
+     - wr, issue
+     - 1, 1, 42, 512, 64, 3
+     - gathered write line, byte mask and write transaction
+   * - ``gd_valid``, ``gd_line``, ``gd_data``, ``gd_poison``, ``gd_error``, ``gd_beat``, ``gd_last``
+     - gnt, issue
+     - 1, 42, 256, 1, 1, 1, 1
+     - merged grant-with-data beat
+   * - ``gn_valid``, ``gn_line``, ``gn_error``
+     - gnt, issue
+     - 1, 42, 1
+     - merged grant without data
+   * - ``fill_valid``, ``fill_slot``, ``fill_beat``, ``fill_data``, ``fill_poison``, ``fill_error``
+     - issue, rd
+     - 1, 4, 1, 256, 1, 1
+     - grant beat for a reorder row
+   * - ``fail_valid``, ``fail_slot``
+     - issue, rd
+     - 1, 4
+     - read line granted without data
+   * - ``done_valid``, ``done_txn``, ``done_error``
+     - issue, wr
+     - 1, 3, 1
+     - write line granted
+
+Registers
+---------
+
+``yl2_csr`` holds the register map of the interface specification. It drives
+the class map and way masks of every bank, the maintenance, flush and scrub
+inputs of the banks and the prefetch control of the eight prefetchers, and
+collects the banks' error events and event counts. The error log is
+``yl2_csr_errlog`` and the counters are ``yl2_csr_count``. The unit runs on the
+synchronized reset, and its ``init_done`` input is the registered AND of every
+bank's ``bk_init_done``.
+
+The APB response is registered. In every cycle in which ``apb_psel`` is high
+and no transfer completes, the offset is decoded and the read data, the error
+and ``apb_pready`` of the next cycle are stored. An access therefore completes
+in its first access cycle, and the read multiplexer, counters included, has a
+whole cycle from ``apb_paddr`` to a flop. Before ``init_done`` the stored ready
+stays low and the access waits in its access phase. A write takes effect at
+the end of its completing cycle, so the next access reads the new value. A
+command write is refused when maintenance or flush-all was busy in the cycle
+before its access cycle, and that one stored decision both raises
+``apb_pslverr`` and suppresses the start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - operation
+   * - maintenance
+     - A write to ``MNT_CMD`` with a nonzero operation copies the line address,
+       set, way and operation into a command register, so register writes made
+       later do not disturb an operation in flight. ``cs_mnt_valid`` is raised
+       for the bank given by address bits [7:6], or by the bank field in the
+       set and way form, and held with stable fields until ``bk_mnt_ready``.
+       The unit stays busy until that bank's ``bk_mnt_done``, which sets
+       ``IRQ_STATUS`` bit 5.
+   * - flush-all
+     - ``cs_flush_start`` is a one-cycle pulse to all four banks. The
+       ``bk_flush_done`` pulses are collected per bank, and the flush is busy
+       until all four have arrived, which sets ``IRQ_STATUS`` bit 6.
+   * - patrol scrub
+     - A 24-bit down counter is loaded with ``SCRUB_INTERVAL`` (64 when the
+       register holds less) while scrub is disabled and whenever it reaches 1,
+       which pulses ``cs_scrub_tick`` to every bank. The first tick comes one
+       interval after the enable, and a new interval takes effect at the next
+       reload.
+   * - interrupt
+     - ``irq`` is a flop of the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``. A
+       status event in the cycle of a write-one-to-clear of its bit leaves the
+       bit set.
+
+The error log registers the four banks' ``bk_err_*`` fields in a first stage
+and drops the corrected kinds. In the second stage the lowest-numbered bank
+with an event is logged when the log is empty, and every other event of that
+cycle, or any event while the log is full, sets the overflow bit. The
+``IRQ_STATUS`` bits of the four kinds and of the overflow are set from the
+same stage. Writing one to ``ERR_LOG`` bit 0 clears every field. When an error
+arrives in the cycle of the clear, the clear is applied first and that error is
+logged. ``ERR_SET`` is taken from the logged address.
+
+The 60 counters (15 events in each of four banks) are updated by a three-stage
+pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - C1
+     - ``bk_event`` of every bank, ``pf_drop_valid`` and ``pf_drop_bank`` registered
+   * - C2
+     - 4-bit increment of every counter. Event 8 adds the throttle drops of
+       its bank, so it can grow by up to 15 in a cycle.
+   * - C3
+     - 48-bit add, the only carry chain of the stage
+
+``COUNTER_CLEAR`` zeroes the counters and the C2 increments. Events that a bank
+reports in the access cycle of the clearing write and later are counted, and
+earlier ones are not. A read of ``CNT_LO`` samples the whole counter in the
+cycle that stores the read data, and its completion copies the sampled bits
+[47:32] into a 16-bit shadow of that counter, which ``CNT_HI`` returns.
+
+With ``PART_EN`` = 0 the class map and way mask registers are never written,
+so the banks see zeros. With ``PREF_EN`` = 0 the prefetch control reads zero
+and ``cfg_pref_en`` is low. ``cfg_pref_degree`` is limited to 8 before it
+leaves the unit.
+
+Prefetcher
+----------
+
+Each core has a ``yl2_pref`` beside its cport, built only when ``PREF_EN`` is
+1 (otherwise the cport's prefetch inputs are tied low). The cport reports every
+ReadShared and ReadUnique it accepts on ``cp_train_*``, and sends the lines the
+prefetcher chooses to the banks as ``YL2_OPC_PREFETCH`` requests. The training,
+candidate, queue and throttle rules are those of the interface specification.
+The region table is held in flops.
+
+A training passes through six stages, one per cycle, and a new training can
+enter every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - P0
+     - training address registered, with the degree in force (values above 8 act as 8)
+   * - P1
+     - region compared with the eight entries and with the training in P2
+   * - P2
+     - entry chosen (the hit, else an unused entry, else the least recently
+       used one), delta, stride, confidence and LRU order written
+   * - P3
+     - stride times 1 to 8 (shifts, and one add for 3, 5, 6 and 7)
+   * - P4
+     - candidate offsets, kept when inside the region and within the degree
+   * - P5
+     - candidates beyond the last line prefetched, new last line written,
+       remaining lines handed over as one job
+
+The match in P1 is taken before the update of the training ahead reaches the
+table. P2 therefore drops an entry that the training ahead has just replaced,
+and adds the entry of the training ahead when both have the same region, so no
+region is ever held twice. The last line prefetched is read and written only in
+P5. A training that allocated its entry or changed its stride carries a flag
+that makes P5 treat the record as empty. Both loops close within one cycle.
+
+A training with delta 0 leaves its entry unchanged but still forms candidates
+when the confidence is 1 or more. They are all skipped unless the degree has
+been raised since the entry last prefetched.
+
+Jobs wait in a buffer of two. The oldest job moves its lines into the queue in
+increasing ``k``, one per cycle, whether or not the queue has room, and a line
+that meets a full queue (not emptied in the same cycle) is discarded. A job
+that finds both places taken is discarded whole, uncounted like a line at a
+full queue. With the cport always ready and trainings that yield lines at
+least eight cycles apart, nothing is discarded. A line reaches
+``pf_req_valid`` seven cycles after its training request was accepted.
+
+The queue head is compared every cycle with ``bk_mshr_busy`` of its bank. At
+or above ``cfg_pref_threshold`` it leaves the queue at once with a
+``pf_drop_valid`` pulse. Below it, the head is offered on ``pf_req_valid``,
+which can therefore fall without a transfer when the bank fills up. While
+``cfg_pref_en`` is low or the degree is 0, no training enters P0, and the job
+buffer and the queue are emptied. Trainings already past P0 still update the
+table, so its state stays consistent.
+
+The cport takes a prefetch (``cp_pf_ready``) only in a cycle in which it holds
+a request credit of the line's bank, no demand request is valid on the request
+lane and no two-beat message is half sent. It takes the credit in that cycle
+and drives the prefetch on the request lane with zero data, mask and poison.
+Because a lane request may not be withdrawn, a prefetch that the crossbar does
+not accept at once is held in the cport until it is, and a demand request
+arriving meanwhile waits for that one transfer. The bank returns the credit on
+``bk_req_credit`` when the lookup frees the input slot. A prefetch is never
+granted. The grant merge and the acknowledge window of the cport act only on
+grants that arrive, so they expect nothing for a prefetch.
 
 Unit signals inside a bank
 --------------------------
@@ -464,6 +867,16 @@ of one kind in a cycle and none is lost.
 Only uncorrectable data errors, fatal tag or state errors and memory response
 errors are sent on ``bk_err_*`` (at most one a cycle). Corrected errors are only
 counted through ``bk_event``.
+
+The tagpipe sends fatal errors at once. A data or memory error waits in one
+holding register per unit while the tagpipe sends, and one that arrives while
+its unit's register is full is not logged. ``bk_event`` is registered. The
+tagpipe reports events 0 to 2 and 5 to 12 from T3 of the lookup (``tp_event``,
+one bit per event), and the bank adds the AW handshakes of its master (3), the
+targets of every snoop on the snoop lane (4) and the beats of ``dt_evt_corr``
+and ``dt_evt_uncorr`` (13, 14). A snoop to eight cores counts seven and
+carries one into the next cycle. The bank parameter ``BANK`` gives the bank
+bits of the line addresses that flush, scrub and set and way operations form.
 
 The prefetcher of core ``c`` sits beside its cport.
 
@@ -794,6 +1207,28 @@ they have priority over reads and request writes except where location order
 requires otherwise. Read data is corrected in one stage after the array. A
 corrected word is written back unless a newer write to the same beat is queued
 or arriving. Poisoned beats are stored with every word's check bits inverted.
+
+Fill beats are collected in four fill line buffers and snoop data in four snoop
+line buffers, one line each, until both beats are written and, when the line
+is forwarded, both are sent on the grant lane. A fill can wait in its buffer
+for a victim read of the same location that is still queued, so a run of such
+fills in one sub-bank could otherwise use up the buffers. Both kinds are
+credited, so an arriving beat always finds its buffer. ``yl2_snoop`` holds the
+snoop credits (``dt_sdata_free``) and ``yl2_mem`` the fill credits
+(``dt_fill_free``, see Memory port). At most one buffer of each kind is freed
+per cycle. A fill that neither writes nor forwards takes no buffer and hands
+its credit back with its second beat.
+
+A scrub (``tp_dreq_op_t4`` 4) is queued like any request. It reads both beats
+of the way and writes back a beat in which a word was corrected or found
+uncorrectable, with the corrected data and, for an uncorrectable word, the
+poison pattern on the whole beat. It sends nothing on the grant lane or to the
+writeback buffer. Every read of a request, scrub included, reports its first
+error of the beat with the line address given with the request
+(``tp_dreq_line_t4`` or ``ms_dreq_line``) and counts the beat on
+``dt_evt_corr`` or ``dt_evt_uncorr``. A beat that holds both kinds is counted
+on both. A stored poison pattern is neither reported nor counted, and the
+re-read of a correction write-back is not counted again.
 
 Budgets
 -------

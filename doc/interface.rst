@@ -248,25 +248,57 @@ completed with DECERR and read data zero.
 
 INCR, WRAP and FIXED bursts of 1 to 256 beats are accepted, with any size up
 to 32 bytes, unaligned start addresses and any ``wstrb``. A burst is split into
-line requests, one per 64-byte line it touches, in burst order. A read request
+line requests, one per 64-byte line it touches, in burst order. A WRAP burst
+that starts inside a line and wraps back into it sends a second request to that
+line for its last beats. A read request
 is a non-allocating read (as ReadUncached from source 8). A write request
 carries the bytes the burst writes in that line (as WriteUncached from source
-8). It invalidates every L1 copy when it writes the whole line and otherwise
-merges its bytes into the current owner's data. A read response beat is OKAY,
-or SLVERR when a line beat it returns is poisoned. A write response is sent
+8). Strobes outside the byte lanes of a transfer are ignored, and where
+beats of one burst write the same byte (as in a FIXED burst) the later beat
+wins. A write request invalidates every L1 copy when it writes the whole line
+and otherwise merges its bytes into the current owner's data. A read beat
+returns the addressed bytes in the lanes of the transfer and zero in the other
+lanes. It is OKAY, or SLVERR when the line beat it returns is poisoned or its
+line request was granted with ``error`` set. A write response is sent
 only when every line request of the burst has been granted, so the write is
 visible to every core, and is OKAY.
 
 An INCR burst that crosses a 4 KiB boundary, a WRAP burst whose length is not
-2, 4, 8 or 16 or whose address is not aligned to its size, and a burst with a
-size above 32 bytes are illegal. They have no effect: a read returns its
+2, 4, 8 or 16 or whose address is not aligned to its size, a burst with a
+size above 32 bytes and a burst of the reserved type 3 are illegal. They have no effect: a read returns its
 beats with SLVERR and data zero, and a write takes all its beats and returns
 SLVERR.
 
 Responses to transactions with the same ID return in the order in which the
 addresses were accepted, across reads and writes separately as AXI requires.
-Transactions with different IDs complete in any order. A write's data may
-arrive before or after its address, within the AXI rules.
+Transactions with different IDs complete in any order. A write's data may be
+presented before its address, but ``wready`` stays low until the address of
+that burst has been accepted, so a master must not wait for ``wready`` before
+sending ``awvalid``. Read data of different transactions is never interleaved.
+
+.. list-table:: I/O port capacity
+   :header-rows: 1
+
+   * - item
+     - limit
+   * - read transactions open (AR accepted, last R beat not yet taken)
+     - 8, over all IDs and for any one ID
+   * - write transactions open (AW accepted, B not yet taken)
+     - 8, over all IDs and for any one ID
+   * - read line requests in flight
+     - 16, bounded by the reorder storage of 16 lines
+   * - write line requests in flight
+     - 16
+   * - line requests waiting in one bank's input queue
+     - 4, the request credits of source 8
+   * - requests to one line in flight
+     - 1. A later request to the line waits until the first one is granted.
+
+``arready`` and ``awready`` are low while eight transactions of their kind are
+open. Read data waits in the reorder storage until every earlier R beat has
+been taken, so R returns whole transactions in the order of their AR
+handshakes and B responses follow the order of the AW handshakes, for every ID.
+A master must still not rely on that order across IDs.
 
 APB port
 ~~~~~~~~
