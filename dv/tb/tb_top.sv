@@ -96,7 +96,26 @@ module tb_top;
   logic [BANKS-1:0] m_axi_rvalid;
   logic [BANKS-1:0] m_axi_rready;
 
-  // I/O port, held idle
+  // I/O port
+  logic [3:0] s_axi_awid;
+  logic [47:0] s_axi_awaddr;
+  logic [7:0] s_axi_awlen;
+  logic [2:0] s_axi_awsize;
+  logic [1:0] s_axi_awburst;
+  logic s_axi_awvalid;
+  logic [255:0] s_axi_wdata;
+  logic [31:0] s_axi_wstrb;
+  logic s_axi_wlast;
+  logic s_axi_wvalid;
+  logic s_axi_bready;
+  logic [3:0] s_axi_arid;
+  logic [47:0] s_axi_araddr;
+  logic [7:0] s_axi_arlen;
+  logic [2:0] s_axi_arsize;
+  logic [1:0] s_axi_arburst;
+  logic s_axi_arvalid;
+  logic s_axi_rready;
+  logic io_busy;
   logic s_axi_awready;
   logic s_axi_wready;
   logic [3:0] s_axi_bid;
@@ -109,7 +128,14 @@ module tb_top;
   logic s_axi_rlast;
   logic s_axi_rvalid;
 
-  // APB port, held idle
+  // APB port
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
   logic [31:0] apb_prdata;
   logic apb_pready;
   logic apb_pslverr;
@@ -195,42 +221,42 @@ module tb_top;
       .m_axi_ruser(m_axi_ruser),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .s_axi_awid(4'd0),
-      .s_axi_awaddr(48'd0),
-      .s_axi_awlen(8'd0),
-      .s_axi_awsize(3'd0),
-      .s_axi_awburst(2'd0),
-      .s_axi_awvalid(1'b0),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
-      .s_axi_wdata(256'd0),
-      .s_axi_wstrb(32'd0),
-      .s_axi_wlast(1'b0),
-      .s_axi_wvalid(1'b0),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
       .s_axi_wready(s_axi_wready),
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
       .s_axi_bvalid(s_axi_bvalid),
-      .s_axi_bready(1'b1),
-      .s_axi_arid(4'd0),
-      .s_axi_araddr(48'd0),
-      .s_axi_arlen(8'd0),
-      .s_axi_arsize(3'd0),
-      .s_axi_arburst(2'd0),
-      .s_axi_arvalid(1'b0),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
       .s_axi_rid(s_axi_rid),
       .s_axi_rdata(s_axi_rdata),
       .s_axi_rresp(s_axi_rresp),
       .s_axi_rlast(s_axi_rlast),
       .s_axi_rvalid(s_axi_rvalid),
-      .s_axi_rready(1'b1),
-      .apb_psel(1'b0),
-      .apb_penable(1'b0),
-      .apb_pwrite(1'b0),
-      .apb_paddr(12'd0),
-      .apb_pwdata(32'd0),
-      .apb_pstrb(4'd0),
-      .apb_pprot(3'd0),
+      .s_axi_rready(s_axi_rready),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
       .apb_prdata(apb_prdata),
       .apb_pready(apb_pready),
       .apb_pslverr(apb_pslverr)
@@ -238,9 +264,8 @@ module tb_top;
 
   // L1 models
   for (genvar c = 0; c < CORES; c++) begin : gen_l1
-    tb_l1 #(
-        .CORE(c)
-    ) u_l1 (
+    tb_l1 u_l1 (
+        .core_id(c),
         .clk(clk),
         .rst_n(rst_n),
         .req_valid(core_req_valid[c]),
@@ -285,9 +310,8 @@ module tb_top;
 
   // memories
   for (genvar b = 0; b < BANKS; b++) begin : gen_mem
-    tb_axi_mem #(
-        .BANK(b)
-    ) u_mem (
+    tb_axi_mem u_mem (
+        .bank_id(b),
         .clk(clk),
         .rst_n(rst_n),
         .awid(m_axi_awid[b*5+:5]),
@@ -327,6 +351,60 @@ module tb_top;
         .rready(m_axi_rready[b])
     );
   end
+
+  // I/O master
+  tb_io #(
+      .IOP_EN(IOP_EN)
+  ) u_io (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(s_axi_awid),
+      .awaddr(s_axi_awaddr),
+      .awlen(s_axi_awlen),
+      .awsize(s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .wdata(s_axi_wdata),
+      .wstrb(s_axi_wstrb),
+      .wlast(s_axi_wlast),
+      .wvalid(s_axi_wvalid),
+      .wready(s_axi_wready),
+      .bid(s_axi_bid),
+      .bresp(s_axi_bresp),
+      .bvalid(s_axi_bvalid),
+      .bready(s_axi_bready),
+      .arid(s_axi_arid),
+      .araddr(s_axi_araddr),
+      .arlen(s_axi_arlen),
+      .arsize(s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .rid(s_axi_rid),
+      .rdata(s_axi_rdata),
+      .rresp(s_axi_rresp),
+      .rlast(s_axi_rlast),
+      .rvalid(s_axi_rvalid),
+      .rready(s_axi_rready),
+      .busy(io_busy)
+  );
+
+  // APB master
+  tb_apb u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(apb_psel),
+      .penable(apb_penable),
+      .pwrite(apb_pwrite),
+      .paddr(apb_paddr),
+      .pwdata(apb_pwdata),
+      .pstrb(apb_pstrb),
+      .pprot(apb_pprot),
+      .prdata(apb_prdata),
+      .pready(apb_pready),
+      .pslverr(apb_pslverr)
+  );
 
   // memory knobs and peeks
   function automatic void memory_knobs(input int bank, input int read_latency, input int ready_pct,
@@ -617,10 +695,32 @@ module tb_top;
     random_all(1'b1);
   endtask
 
+  // test registry
+  // Every test runs in an initial block of its own, so that Verilator builds one coroutine per
+  // test. A single block calling every test became one C++ function too large to compile.
+  bit test_go = 1'b0;
+  bit test_found = 1'b0;
+  bit test_done = 1'b0;
+
+`define TB_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_found = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // test helpers and test groups
+  `include "tb_tests.svh"
+  `include "coherence_tests.svh"
+  `include "random_tests.svh"
   `include "perf_tests.svh"
   `include "reset_tests.svh"
   `include "error_tests.svh"
-  `include "tb_tests.svh"
+  `include "io_tests.svh"
+  `include "csr_tests.svh"
 
   initial begin
     int value;
@@ -640,7 +740,15 @@ module tb_top;
     @(negedge clk);
     rst_n = 1'b1;
 
-    run_test(test_name);
+    $display("TEST %s seed %0d start SETS=%0d PREF_EN=%0d PART_EN=%0d AMO_EN=%0d IOP_EN=%0d",
+             test_name, seed, SETS, PREF_EN, PART_EN, AMO_EN, IOP_EN);
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_found) begin
+      $display("ERROR unknown test %s", test_name);
+      finish(1'b0, "unknown test");
+    end
+    wait (test_done);
     end_of_test();
   end
 
