@@ -11,9 +11,9 @@ SOURCES = r"rtl/(bank|fabric|lib)/[^/]+\.v|rtl/yl2_top\.v"
 TESTS = {
     "lib": "dv/unit/lib/run.sh",
     "mem": "dv/unit/mem/run.sh",
-    "tagpipe": "dv/unit/tagpipe_smoke/run.sh",
-    "dir": "dv/unit/tagpipe_smoke/run.sh",
-    "repl": "dv/unit/tagpipe_smoke/run.sh",
+    "tagpipe": "dv/unit/lookup/run.sh",
+    "dir": "dv/unit/lookup/run.sh",
+    "repl": "dv/unit/lookup/run.sh",
     "mshr": "dv/unit/mshr_smoke/run.sh",
     "snoop": "dv/unit/mshr_smoke/run.sh",
     "data": "dv/unit/data/run.sh",
