@@ -242,8 +242,14 @@
     return offset;
   endfunction
 
+  // every access through this task starts after the initialization walk, which takes SETS
+  // cycles after the synchronized release, so it must complete without wait cycles
+  longint csr_release_cycle = 0;
+  always @(posedge rst_n) csr_release_cycle = cycle_count;
+
   task automatic csr_access(input bit write, input int offset, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    while (!rst_n || cycle_count < csr_release_cycle + longint'(SETS) + 16) @(posedge clk);
     u_apb.access(write, 12'(offset), data, strb, 3'(offset >> 4), rdata, error);
     if (u_apb.last_timeout) begin
       csr_fail(0, $sformatf("APB %s at %03h not completed in %0d cycles", write ? "write" : "read",

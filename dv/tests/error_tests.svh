@@ -45,8 +45,29 @@
     err_events.push_back(event_entry);
   endfunction
 
+  // corrected errors are counted, not logged, so they are taken from the event counts
+  // without an address, and checks of corrected kinds match the bank alone
+  function automatic void err_watch_counts(input int bank, input logic [44:0] counts);
+    err_event_t event_entry;
+    event_entry.bank = bank;
+    event_entry.addr = '0;
+    event_entry.cycle = cycle_count;
+    event_entry.kind = ERR_DIR_CORRECTED;
+    repeat (int'(counts[9*3+:3]) + int'(counts[11*3+:3])) err_events.push_back(event_entry);
+    event_entry.kind = ERR_DATA_CORRECTED;
+    repeat (int'(counts[13*3+:3])) err_events.push_back(event_entry);
+  endfunction
+
+  function automatic bit err_corrected(input int kind);
+    return kind == ERR_DATA_CORRECTED || kind == ERR_DIR_CORRECTED;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
+      err_watch_counts(0, u_top.gen_bank[0].u_bank.bk_event);
+      err_watch_counts(1, u_top.gen_bank[1].u_bank.bk_event);
+      err_watch_counts(2, u_top.gen_bank[2].u_bank.bk_event);
+      err_watch_counts(3, u_top.gen_bank[3].u_bank.bk_event);
       err_watch_bank(0, u_top.gen_bank[0].u_bank.bk_err_valid, u_top.gen_bank[0].u_bank.bk_err_kind,
                      u_top.gen_bank[0].u_bank.bk_err_addr);
       err_watch_bank(1, u_top.gen_bank[1].u_bank.bk_err_valid, u_top.gen_bank[1].u_bank.bk_err_kind,
@@ -121,7 +142,7 @@
     count = 0;
     foreach (err_events[i])
     if (err_events[i].bank == bank && err_events[i].kind == kind &&
-        err_events[i].addr[47:6] == line && err_events[i].cycle >= since)
+        (err_corrected(kind) || err_events[i].addr[47:6] == line) && err_events[i].cycle >= since)
       count++;
     return count;
   endfunction
@@ -132,7 +153,8 @@
     count = 0;
     foreach (err_events[i])
     if (err_events[i].bank == bank && err_events[i].kind == kind &&
-        err_set(err_events[i].addr) == set && err_events[i].cycle >= since)
+        (err_corrected(kind) || err_set(err_events[i].addr) == set) &&
+        err_events[i].cycle >= since)
       count++;
     return count;
   endfunction
