@@ -80,7 +80,7 @@ out, each at 512 and at 32 sets) once each.
 | streaming misses, 60-cycle memory, R channel busy per bank | 85% | 58.5% to 59.7% (entries in use 22.4 to 23.2 average, 32 peak), with no dirty victims | `make test`, `perf_stream` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,598 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
-| `.ci/run` on a fresh clone, eight cores | 10 minutes | CI_TIME | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 10 minutes | 53 minutes, of which 7 went to a `scrub_rate` run since limited to 200,000 cycles | `.ci/run` |
 
 ## Known issues
 
@@ -133,7 +133,8 @@ Targets and features not yet met:
   top level, `yl2_iop`, `yl2_pref` or `yl2_csr`. The tag pipeline rows now run
   against the lookup bench, which took over the cases of the deleted tag
   pipeline smoke bench. m02 survives it and is listed in
-  `dv/mutants/open.txt` with m06 and m16.
+  `dv/mutants/open.txt` with m06 and m16. The line of m27 is gone from
+  `yl2_mshr.v`, and the row is still in the table.
 - The Murphi counterexamples are not yet directed tests at the top level, and
   the coverage, formal and `make pnr` targets do not exist.
 - The message model with full-line I/O writes took 376 s under load, over its
@@ -171,5 +172,6 @@ Weaknesses found and not yet fixed:
   model has two cores, and the pipeline model one set and a depth of 30 steps
   (`doc/protocol_model.rst`).
 - Two mutants are waived as equivalent (`dv/mutants/waivers.txt`).
-- A top-level configuration takes 14 to 20 minutes to build on a loaded
-  machine, so the two-core CI time is far above its aim and was not measured.
+- A top-level configuration takes 17 to 23 minutes to build with two compile
+  jobs each, so `.ci/run` is far above its ten-minute aim, and its time on two
+  cores was not measured.
