@@ -13,6 +13,11 @@ export SDC_FILE = $(YL2_SRC)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Modules above about 1,000 gates are kept and mapped one at a time, so abc
+# never sees the whole design as one netlist.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -14,4 +14,6 @@ set_input_delay -clock clk -min $io_min $inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
-set_load 0.002 [all_outputs]
+# port drive and load (fF), a small buffer in and a few gate inputs out
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]

@@ -8,11 +8,23 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 run=$(realpath -m "${1:-$root/build/synth}")
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
 
-# Other edits may land while this runs, so the tree is copied first.
+# Other edits may land while this runs, so the sources are copied first,
+# the RTL from a commit when SYNTH_COMMIT names one.
 rm -rf "$run"
 mkdir -p "$run/src"
-cp -r "$root/rtl" "$root/syn" "$run/src/"
 src=$run/src
+if [ -n "${SYNTH_COMMIT:-}" ]; then
+  git -C "$root" archive "$SYNTH_COMMIT" rtl | tar -x -C "$src"
+  echo "rtl from commit $(git -C "$root" rev-parse --short "$SYNTH_COMMIT")"
+else
+  cp -r "$root/rtl" "$src/"
+  echo "rtl from the working tree"
+fi
+cp -r "$root/syn" "$src/"
+
+# Yosys is capped, so a blow-up stops the run instead of the machine.
+ulimit -v "${SYNTH_MEMORY_KB:-10485760}"
+export TMPDIR=/tmp
 
 expand() {
   local line
@@ -27,9 +39,12 @@ expand() {
 YL2_FILES=$( (expand "$src/rtl/yl2.f"; expand "$src/rtl/macro.f") | tr "\n" " ")
 export YL2_SRC=$src YL2_FILES
 
+flow() {
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/config.mk" WORK_HOME="$run/flow" "$@"
+}
+
 start=$(date +%s)
-make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/config.mk" WORK_HOME="$run/flow" \
-  "$run/flow/results/asap7/yl2/base/1_2_yosys.v" >"$run/flow.log" 2>&1 || {
+flow "$run/flow/results/asap7/yl2/base/1_2_yosys.v" >"$run/flow.log" 2>&1 || {
   tail -30 "$run/flow.log"
   echo "FAIL synthesis (see $run/flow.log)"
   exit 1
@@ -41,24 +56,55 @@ stat=$run/flow/reports/asap7/yl2/base/synth_stat.txt
 for file in "$netlist" "$stat"; do
   [ -s "$file" ] || { echo "FAIL missing $file"; exit 1; }
 done
+grep -h "Peak memory" "$run"/flow/logs/asap7/yl2/base/1_*_yosys*.log || true
+
+# totals of the top module, submodules included
+synth_cells=$(awk '/=== design hierarchy ===/ { top = 1 }
+  top && $3 == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$stat")
+synth_area=$(sed -n "s/^ *Chip area for top module '.yl2_top': *//p" "$stat")
+[ -n "$synth_cells" ] && [ -n "$synth_area" ] || {
+  echo "FAIL no cell count or area in $stat"
+  exit 1
+}
 
 # slow corner libraries as the flow lists them
-libs=$(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/config.mk" WORK_HOME="$run/flow" \
-  print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
+libs=$(flow -s print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || { echo "FAIL no slow corner libraries"; exit 1; }
 
+report=$run/sta.log
 YL2_NETLIST=$netlist YL2_SDC=$src/syn/constraint.sdc YL2_LIBS=$libs \
-  sta -no_init -exit "$src/syn/sta.tcl" >"$run/sta.log" 2>&1 || {
-  tail -30 "$run/sta.log"
-  echo "FAIL timing (see $run/sta.log)"
-  exit 1
-}
-grep -q "== worst path per path group" "$run/sta.log" && grep -q "^wns" "$run/sta.log" || {
-  echo "FAIL timing report incomplete (see $run/sta.log)"
+  sta -no_init -exit "$src/syn/sta.tcl" >"$report" 2>&1 || {
+  tail -30 "$report"
+  echo "FAIL timing (see $report)"
   exit 1
 }
 
-grep -E "Number of cells|Chip area" "$stat" | tail -2
-grep -E "^(wns|tns)" "$run/sta.log"
-awk '/== worst path per path group/,/== worst endpoints/' "$run/sta.log" |
-  grep -E "^Startpoint|^Endpoint|^Path Group|slack"
+# every figure must be in the report
+number='-?[0-9]+(\.[0-9]+)?'
+missing=0
+need() {
+  grep -Eq "$1" "$report" || {
+    echo "FAIL timing report has no $2"
+    missing=1
+  }
+}
+need "^cells [0-9]+$" "cell count"
+need "^macros [0-9]+$" "macro count"
+need "^area $number$" "area"
+for group in reg2reg reg2ram ram2reg ram2ram in2reg in2ram reg2out ram2out in2out; do
+  need "^group $group +wns +($number|none) tns +($number|none) failing [0-9]+$" \
+    "slack of path group $group"
+done
+need "^design wns $number tns $number$" "design slack"
+for rank in 1 2 3 4 5 6 7 8 9 10; do
+  need "^path $rank slack $number from [^ ]+ to [^ ]+$" "path $rank"
+done
+need "^== worst path per path group" "path group report"
+need "slack \((MET|VIOLATED)\)" "full path"
+[ "$missing" = 0 ] || {
+  echo "see $report"
+  exit 1
+}
+
+echo "yosys cells $synth_cells area $synth_area"
+grep -E "^(cells|macros|area|group|design|path) " "$report"

@@ -1,4 +1,4 @@
-# usage: sta -exit sta.tcl, with YL2_NETLIST, YL2_SDC and YL2_LIBS set
+# usage: sta -no_init -exit sta.tcl, with YL2_NETLIST, YL2_SDC and YL2_LIBS set
 foreach lib $::env(YL2_LIBS) {
   read_liberty $lib
 }
@@ -10,15 +10,93 @@ read_sdc $::env(YL2_SDC)
 # data pins are timed and recovery and removal are left out.
 set sta_recovery_removal_checks_enabled 0
 
-puts "== worst negative slack"
-report_wns
-report_tns
+# path groups
+set macros [get_cells -hierarchical -filter "ref_name =~ fake*"]
+set registers {}
+foreach cell [all_registers -edge_triggered] {
+  if {![string match fake* [get_property $cell ref_name]]} {
+    lappend registers $cell
+  }
+}
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+group_path -name reg2reg -from $registers -to $registers
+group_path -name reg2ram -from $registers -to $macros
+group_path -name ram2reg -from $macros -to $registers
+group_path -name ram2ram -from $macros -to $macros
+group_path -name in2reg -from $inputs -to $registers
+group_path -name in2ram -from $inputs -to $macros
+group_path -name reg2out -from $registers -to $outputs
+group_path -name ram2out -from $macros -to $outputs
+group_path -name in2out -from $inputs -to $outputs
+set groups {reg2reg reg2ram ram2reg ram2ram in2reg in2ram reg2out ram2out in2out}
+
+# cells and area
+set cell_count 0
+set macro_count 0
+set area 0.0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set lib_cell [get_lib_cells -of_objects $cell]
+  incr cell_count
+  if {[string match fake* [get_name $lib_cell]]} {
+    incr macro_count
+  }
+  set area [expr {$area + [get_property $lib_cell area]}]
+}
+puts "== cells and area"
+puts [format "cells %d" $cell_count]
+puts [format "macros %d" $macro_count]
+puts [format "area %.1f" $area]
+
+# slack per path group
+puts "== slack per path group (ps)"
+foreach group $groups {
+  set worst [find_timing_paths -path_delay max -path_group $group \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $worst] == 0} {
+    puts [format "group %-8s wns none tns none failing 0" $group]
+    continue
+  }
+  set wns [get_property [lindex $worst 0] slack]
+  set tns 0.0
+  set failing 0
+  if {$wns < 0} {
+    foreach path [find_timing_paths -path_delay max -path_group $group \
+        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set tns [expr {$tns + [get_property $path slack]}]
+      incr failing
+    }
+  }
+  puts [format "group %-8s wns %10.1f tns %14.1f failing %d" $group $wns $tns $failing]
+}
+puts [format "design wns %.1f tns %.1f" [worst_slack -max] [total_negative_slack -max]]
+
+# ten worst paths over all groups
+puts "== worst paths"
+set paths [find_timing_paths -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack]
+set ranked [lsort -real -index 0 [lmap path $paths {
+  list [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]] $path
+}]]
+set rank 0
+foreach entry [lrange $ranked 0 9] {
+  incr rank
+  lassign $entry slack start end
+  puts [format "path %d slack %.1f from %s to %s" $rank $slack $start $end]
+}
 
 puts "== worst path per path group"
-report_checks -path_delay max -group_path_count 1 -format full -fields {fanout}
+report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+  -format full -fields {fanout}
 
-puts "== worst endpoints"
-report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format end
+puts "== worst paths in full"
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -sort_by_slack -format full -fields {fanout}
 
 puts "== worst hold endpoints"
-report_checks -path_delay min -group_path_count 20 -endpoint_path_count 1 -format end
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end
