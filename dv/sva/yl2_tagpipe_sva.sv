@@ -1,4 +1,6 @@
-module yl2_tagpipe_sva (
+module yl2_tagpipe_sva #(
+    parameter SETS = 512
+) (
     input        clk,
     input        rst_n,
     input        dir_init_done,
@@ -57,9 +59,15 @@ module yl2_tagpipe_sva (
     input        t1_took_gntd,
     input        t1_took_gntn,
     input        t3_service,
-    input        done_valid_t3
+    input        done_valid_t3,
+    input [16*(41-$clog2(SETS))-1:0] row_tag_t3,
+    input [16*(41-$clog2(SETS))-1:0] row_tag_data_t3,
+    input [                    15:0] row_tag_mask_t3,
+    input [               16*15-1:0] row_state_data_t3,
+    input [                    15:0] row_state_mask_t3
 );
 
+  localparam TAG_DATA_W = 41 - $clog2(SETS);
   localparam [1:0] ACT_PARK = 2'd1;
   localparam [1:0] KIND_MAINT = 2'd3;
 
@@ -179,6 +187,20 @@ module yl2_tagpipe_sva (
       t3_valid && t3_service |-> !gntn_valid_t3 &&
       !(dreq_valid_t3 && (dreq_op_t3 == 3'd0 || dreq_op_t3 == 3'd3)));
 
+  // a state word that is dirty or names L1 holders is only written beside a valid tag
+  genvar way;
+  generate
+    for (way = 0; way < 16; way = way + 1) begin : g_inclusion
+      wire [14:0] state = row_state_data_t3[way*15+:15];
+      wire live = (state[10:3] != 8'd0) || state[14] || state[2];
+      wire tag_valid = row_tag_mask_t3[way] ? row_tag_data_t3[way*TAG_DATA_W+TAG_DATA_W-1] :
+          row_tag_t3[way*TAG_DATA_W+TAG_DATA_W-1];
+      a_live_needs_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          t3_valid && row_state_mask_t3[way] && live |-> tag_valid);
+    end
+  endgenerate
+
 endmodule
 
-bind yl2_tagpipe yl2_tagpipe_sva u_tagpipe_sva (.*);
+bind yl2_tagpipe yl2_tagpipe_sva #(.SETS(SETS)) u_tagpipe_sva (.*);

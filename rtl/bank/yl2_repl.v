@@ -17,27 +17,10 @@ module yl2_repl #(
   // the shared constants are included whole
   /* verilator lint_off UNUSEDPARAM */
   `include "yl2_defs.vh"
+  `include "yl2_tagpipe_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam WAYS = YL2_WAYS;
-
-  function automatic [WAYS-1:0] first_way;
-    input [WAYS-1:0] vector;
-    begin
-      first_way = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
-    end
-  endfunction
-
-  function automatic [3:0] way_of;
-    input [WAYS-1:0] onehot;
-    integer bit_index;
-    begin
-      way_of = 4'd0;
-      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
-        if (onehot[bit_index]) way_of = way_of | bit_index[3:0];
-      end
-    end
-  endfunction
 
   // allowed ways
   wire [WAYS-1:0] class_ways;
@@ -77,14 +60,14 @@ module yl2_repl #(
                       (|(ranked_ways & rrpv_is[1])) ? 2'd1 : 2'd0;
   wire [WAYS-1:0] oldest_ways = ranked_ways & rrpv_is[oldest];
 
-  wire [WAYS-1:0] victim_onehot = (invalid_ways != 16'd0) ? first_way(
+  wire [WAYS-1:0] victim_onehot = (invalid_ways != 16'd0) ? lowest_set(
       invalid_ways
-  ) : first_way(
+  ) : lowest_set(
       oldest_ways
   );
 
   assign rp_victim_found   = (allowed != 16'd0);
-  assign rp_victim_way     = way_of(victim_onehot);
+  assign rp_victim_way     = onehot_way(victim_onehot);
   assign rp_victim_invalid = (invalid_ways != 16'd0);
 
   // aging of the set

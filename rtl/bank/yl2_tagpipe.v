@@ -74,6 +74,7 @@ module yl2_tagpipe #(
     input  [             5:0] ms_cam_idx_t2,
     input                     ms_cam_victim_t2,
     input                     ms_cam_mergeable_t2,
+    input                     ms_cam_adopt_t2,
     input  [            15:0] ms_set_ways_t2,
     input  [             5:0] ms_free_count,
     input                     ms_maint_free,
@@ -100,6 +101,7 @@ module yl2_tagpipe #(
     input  [             5:0] ms_alloc_idx,
     output                    tp_merge_valid_t3,
     output [             5:0] tp_merge_idx_t3,
+    output                    tp_merge_adopt_t3,
 
     input                    ms_retire_valid,
     input [             5:0] ms_retire_idx,
@@ -160,6 +162,7 @@ module yl2_tagpipe #(
   // the shared constants are included whole
   /* verilator lint_off UNUSEDPARAM */
   `include "yl2_defs.vh"
+  `include "yl2_tagpipe_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SW = $clog2(SETS);
@@ -176,28 +179,6 @@ module yl2_tagpipe #(
   localparam WQ_W = YL2_MSHR_W + SW + YL2_WAY_W + 2 + TAG_W + DIR_W;
   localparam WQ_DEPTH = 4;
   localparam SET_LSB = YL2_OFFSET_W + YL2_BANK_W;
-
-  localparam [2:0] DREQ_GRANT = 3'd0;
-  localparam [2:0] DREQ_ATOMIC = 3'd3;
-  localparam [1:0] SVC_MNT_ADDR = 2'd0;
-
-  function automatic [WAYS-1:0] lowest_way;
-    input [WAYS-1:0] vector;
-    begin
-      lowest_way = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
-    end
-  endfunction
-
-  function automatic [3:0] way_number;
-    input [WAYS-1:0] onehot;
-    integer way;
-    begin
-      way_number = 4'd0;
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (onehot[way]) way_number = way_number | way[3:0];
-      end
-    end
-  endfunction
 
   // row write of this cycle, from T4 or the completion queue
   wire                      w_valid;
@@ -507,15 +488,15 @@ module yl2_tagpipe #(
     end
   endgenerate
 
-  wire [WAYS-1:0] hit_onehot_t2 = lowest_way(way_match_t2);
+  wire [WAYS-1:0] hit_onehot_t2 = lowest_set(way_match_t2);
   wire [WAYS-1:0] fatal_ways_t2 = tag_err_double_t2 | state_err_double_t2;
   wire [WAYS-1:0] single_ways_t2 = tag_err_single_t2 | state_err_single_t2;
-  wire [WAYS-1:0] report_onehot_t2 = (fatal_ways_t2 != 16'd0) ? lowest_way(
+  wire [WAYS-1:0] report_onehot_t2 = (fatal_ways_t2 != 16'd0) ? lowest_set(
       fatal_ways_t2
-  ) : lowest_way(
+  ) : lowest_set(
       single_ways_t2
   );
-  wire [3:0] report_way_t2 = way_number(report_onehot_t2);
+  wire [3:0] report_way_t2 = onehot_way(report_onehot_t2);
   wire report_tag_t2 = |(report_onehot_t2 & (tag_err_single_t2 | tag_err_double_t2));
   wire [7:0] report_syndrome_t2 = report_tag_t2 ?
       {1'b0, tag_syndrome_t2[report_way_t2*YL2_WORD_CHECK_W+:YL2_WORD_CHECK_W]} :
@@ -537,6 +518,23 @@ module yl2_tagpipe #(
   wire [WAYS-1:0] w_tag_t2 = w_hits_t2 ? w_tag_mask : 16'd0;
   wire [WAYS-1:0] w_state_t2 = w_hits_t2 ? w_state_mask : 16'd0;
   wire [WAYS-1:0] w_oos_t2 = w_hits_t2 ? w_oos_mask : 16'd0;
+
+  // The hit is compared on the array row, so a tag written in T2 or T3 (a
+  // flush or maintenance drop at T4) cancels a hit on its way unless it still
+  // holds the line. Otherwise the lookup would act on a way that is gone.
+  wire [TAG_W-1:0] tag_t3 = t3_hdr[YL2_ADDR_W-1-:TAG_W];
+  wire [WAYS-1:0] w_holds_t2;
+  wire [WAYS-1:0] w_holds_t3;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_written
+      wire [TAG_DATA_W-1:0] word = w_tag_data[way*TAG_DATA_W+:TAG_DATA_W];
+      assign w_holds_t2[way] = word[TAG_W] && (word[TAG_W-1:0] == tag_t2);
+      assign w_holds_t3[way] = word[TAG_W] && (word[TAG_W-1:0] == tag_t3);
+    end
+  endgenerate
+
+  wire hit_lost_t2 = |(w_tag_t2 & hit_onehot_t2 & ~w_holds_t2);
+  wire [WAYS-1:0] hit_kept_t2 = hit_lost_t2 ? 16'd0 : hit_onehot_t2;
 
   reg [TAG_ROW_W-1:0] tag_merged_t2;
   reg [STATE_ROW_W-1:0] state_merged_t2;
@@ -570,6 +568,7 @@ module yl2_tagpipe #(
   reg [            5:0] t3_cam_idx;
   reg                   t3_cam_victim;
   reg                   t3_cam_mergeable;
+  reg                   t3_cam_adopt;
   reg [           15:0] t3_set_ways;
   reg                   t3_same_line;
   reg                   t3_same_set;
@@ -610,6 +609,7 @@ module yl2_tagpipe #(
       t3_cam_idx          <= 6'd0;
       t3_cam_victim       <= 1'b0;
       t3_cam_mergeable    <= 1'b0;
+      t3_cam_adopt        <= 1'b0;
       t3_set_ways         <= 16'd0;
       t3_same_line        <= 1'b0;
       t3_same_set         <= 1'b0;
@@ -629,9 +629,9 @@ module yl2_tagpipe #(
       t3_ecc_replayed     <= t2_ecc_replayed;
       t3_took_gntd        <= t2_took_gntd;
       t3_took_gntn        <= t2_took_gntn;
-      t3_hit              <= |way_match_t2;
-      t3_hit_onehot       <= hit_onehot_t2;
-      t3_hit_way          <= way_number(hit_onehot_t2);
+      t3_hit              <= |hit_kept_t2;
+      t3_hit_onehot       <= hit_kept_t2;
+      t3_hit_way          <= onehot_way(hit_kept_t2);
       t3_tag_err_single   <= tag_err_single_t2 & ~w_tag_t2;
       t3_tag_err_double   <= tag_err_double_t2 & ~w_tag_t2;
       t3_state_err_single <= state_err_single_t2 & ~w_state_t2;
@@ -643,6 +643,7 @@ module yl2_tagpipe #(
       t3_cam_idx          <= ms_cam_idx_t2;
       t3_cam_victim       <= ms_cam_victim_t2;
       t3_cam_mergeable    <= ms_cam_mergeable_t2;
+      t3_cam_adopt        <= ms_cam_adopt_t2;
       t3_set_ways         <= ms_set_ways_t2;
       t3_same_line        <= same_line_t2;
       t3_same_set         <= same_set_t2;
@@ -681,6 +682,9 @@ module yl2_tagpipe #(
   end
 
   wire [       WAYS-1:0] row_oos_t3 = (t3_oos & ~w_oos_t3) | (w_oos_data & w_oos_t3);
+  wire                   hit_lost_t3 = |(w_tag_t3 & t3_hit_onehot & ~w_holds_t3);
+  wire                   hit_t3 = t3_hit && !hit_lost_t3;
+  wire [       WAYS-1:0] hit_onehot_t3 = hit_lost_t3 ? 16'd0 : t3_hit_onehot;
   wire                   ecc_stale_t3 = t3_repair_seen || (w_hits_t3 && w_repair);
 
   // decision
@@ -774,7 +778,7 @@ module yl2_tagpipe #(
       .row_state          (row_state_t3),
       .row_oos            (row_oos_t3),
       .t3_reserved        (reserved_t3),
-      .t3_hit             (t3_hit),
+      .t3_hit             (hit_t3),
       .t3_hit_way         (t3_hit_way),
       .t3_line_held       (line_held_t3),
       .t3_held_idx        (held_idx_t3),
@@ -847,8 +851,8 @@ module yl2_tagpipe #(
       .row_tag                (row_tag_t3),
       .row_state              (row_state_t3),
       .row_oos                (row_oos_t3),
-      .t3_hit                 (t3_hit),
-      .t3_hit_onehot          (t3_hit_onehot),
+      .t3_hit                 (hit_t3),
+      .t3_hit_onehot          (hit_onehot_t3),
       .t3_hit_way             (t3_hit_way),
       .tag_err_single         (t3_tag_err_single & ~w_tag_t3),
       .tag_err_double         (t3_tag_err_double & ~w_tag_t3),
@@ -861,6 +865,7 @@ module yl2_tagpipe #(
       .t3_cam_idx             (t3_cam_idx),
       .t3_cam_victim          (t3_cam_victim),
       .t3_cam_mergeable       (t3_cam_mergeable),
+      .t3_cam_adopt           (t3_cam_adopt),
       .t3_set_ways            (t3_set_ways),
       .t3_same_line           (t3_same_line),
       .t3_same_set            (t3_same_set),
@@ -907,6 +912,7 @@ module yl2_tagpipe #(
       .tp_alloc_wb_idx_t3     (tp_alloc_wb_idx_t3),
       .tp_merge_valid_t3      (tp_merge_valid_t3),
       .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_merge_adopt_t3      (tp_merge_adopt_t3),
       .tp_wb_alloc_t3         (tp_wb_alloc_t3),
       .tp_wb_line_t3          (tp_wb_line_t3),
       .tp_wb_array_t3         (tp_wb_array_t3),

@@ -56,6 +56,7 @@ module yl2_tagpipe_dec #(
     input [ 5:0] t3_cam_idx,
     input        t3_cam_victim,
     input        t3_cam_mergeable,
+    input        t3_cam_adopt,
     input [15:0] t3_set_ways,
 
     // the lookup one ahead, now in T4
@@ -111,6 +112,7 @@ module yl2_tagpipe_dec #(
     output     [             3:0] tp_alloc_wb_idx_t3,
     output reg                    tp_merge_valid_t3,
     output     [             5:0] tp_merge_idx_t3,
+    output reg                    tp_merge_adopt_t3,
 
     // writeback entry
     output reg        tp_wb_alloc_t3,
@@ -164,6 +166,7 @@ module yl2_tagpipe_dec #(
   // the shared constants are included whole
   /* verilator lint_off UNUSEDPARAM */
   `include "yl2_defs.vh"
+  `include "yl2_tagpipe_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SW = $clog2(SETS);
@@ -172,45 +175,8 @@ module yl2_tagpipe_dec #(
   localparam TAG_DATA_W = TAG_W + 1;
   localparam DIR_W = YL2_DIR_W;
 
-  localparam [1:0] ACT_FREE = 2'd0;
-  localparam [1:0] ACT_PARK = 2'd1;
-  localparam [1:0] ACT_REPLAY = 2'd2;
-
-  localparam [1:0] WAIT_ENTRY = 2'd0;
-  localparam [1:0] WAIT_ANY = 2'd1;
-  localparam [1:0] WAIT_SET = 2'd2;
-  localparam [1:0] WAIT_WB = 2'd3;
-
-  localparam [1:0] KIND_MISS = 2'd0;
-  localparam [1:0] KIND_UNCACHED = 2'd1;
-  localparam [1:0] KIND_TRANSACTION = 2'd2;
-  localparam [1:0] KIND_MAINT = 2'd3;
-
-  localparam [2:0] DREQ_GRANT = 3'd0;
-  localparam [2:0] DREQ_VICTIM = 3'd1;
-  localparam [2:0] DREQ_WRITE = 3'd2;
-  localparam [2:0] DREQ_ATOMIC = 3'd3;
-
   localparam [3:0] ERR_TAG_CORRECTED = 4'd2;
   localparam [3:0] ERR_TAG_FATAL = 4'd3;
-
-  function automatic [WAYS-1:0] lowest_set;
-    input [WAYS-1:0] vector;
-    begin
-      lowest_set = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
-    end
-  endfunction
-
-  function automatic [3:0] onehot_way;
-    input [WAYS-1:0] onehot;
-    integer bit_index;
-    begin
-      onehot_way = 4'd0;
-      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
-        if (onehot[bit_index]) onehot_way = onehot_way | bit_index[3:0];
-      end
-    end
-  endfunction
 
   // request fields
   wire [3:0] raw_opcode = t3_hdr[YL2_REQ_OPC_LSB+:YL2_OPC_W];
@@ -471,6 +437,7 @@ module yl2_tagpipe_dec #(
     tp_alloc_victim_t3      = 1'b0;
     tp_alloc_wb_t3          = 1'b0;
     tp_merge_valid_t3       = 1'b0;
+    tp_merge_adopt_t3       = 1'b0;
     tp_wb_alloc_t3          = 1'b0;
     tp_wb_line_t3           = tp_alloc_victim_line_t3;
     tp_wb_array_t3          = 1'b0;
@@ -582,6 +549,10 @@ module yl2_tagpipe_dec #(
       if (opcode == YL2_OPC_PREFETCH) begin
         done_action_t3   = ACT_FREE;
         prefetch_dropped = 1'b1;
+      end else if (mergeable && t3_cam_adopt && read_request) begin
+        // the entry of a prefetch takes the read as its own, so the request leaves the queue
+        tp_merge_valid_t3 = 1'b1;
+        tp_merge_adopt_t3 = 1'b1;
       end else if (mergeable) begin
         tp_merge_valid_t3 = 1'b1;
         park(WAIT_ENTRY, t3_cam_idx);

@@ -52,6 +52,7 @@ module yl2_tagpipe_inq #(
   // the shared constants are included whole
   /* verilator lint_off UNUSEDPARAM */
   `include "yl2_defs.vh"
+  `include "yl2_tagpipe_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SW = $clog2(SETS);
@@ -68,15 +69,6 @@ module yl2_tagpipe_inq #(
   localparam [1:0] PHASE_PIPE = 2'd1;
   localparam [1:0] PHASE_PARKED = 2'd2;
   localparam [1:0] PHASE_READY = 2'd3;
-
-  localparam [1:0] ACT_FREE = 2'd0;
-  localparam [1:0] ACT_PARK = 2'd1;
-  localparam [1:0] ACT_REPLAY = 2'd2;
-
-  localparam [1:0] WAIT_ENTRY = 2'd0;
-  localparam [1:0] WAIT_ANY = 2'd1;
-  localparam [1:0] WAIT_SET = 2'd2;
-  localparam [1:0] WAIT_WB = 2'd3;
 
   localparam [SLOTS-1:0] SLOT_ONE = 1;
   localparam [SLOT_W-1:0] SLOTS_PER_SOURCE = YL2_REQ_SLOTS;

@@ -84,6 +84,7 @@ module yl2_tagpipe_svc #(
   // the shared constants are included whole
   /* verilator lint_off UNUSEDPARAM */
   `include "yl2_defs.vh"
+  `include "yl2_tagpipe_func.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SW = $clog2(SETS);
@@ -97,45 +98,10 @@ module yl2_tagpipe_svc #(
   localparam [SW-1:0] SET_ONE = 1;
   localparam FORCE_AFTER = 15;
 
-  localparam [1:0] SVC_MNT_ADDR = 2'd0;
-  localparam [1:0] SVC_MNT_WAY = 2'd1;
-  localparam [1:0] SVC_FLUSH = 2'd2;
-  localparam [1:0] SVC_SCRUB = 2'd3;
-
   localparam [1:0] PH_READY = 2'd0;
   localparam [1:0] PH_PIPE = 2'd1;
   localparam [1:0] PH_PARKED = 2'd2;
   localparam [1:0] PH_DRAIN = 2'd3;
-
-  localparam [1:0] ACT_FREE = 2'd0;
-  localparam [1:0] ACT_PARK = 2'd1;
-  localparam [1:0] ACT_REPLAY = 2'd2;
-
-  localparam [1:0] WAIT_ENTRY = 2'd0;
-  localparam [1:0] WAIT_ANY = 2'd1;
-  localparam [1:0] WAIT_SET = 2'd2;
-  localparam [1:0] WAIT_WB = 2'd3;
-
-  localparam [2:0] DREQ_VICTIM = 3'd1;
-  localparam [2:0] DREQ_SCRUB = 3'd4;
-
-  function automatic [WAYS-1:0] lowest_set;
-    input [WAYS-1:0] vector;
-    begin
-      lowest_set = vector & (~vector + {{WAYS - 1{1'b0}}, 1'b1});
-    end
-  endfunction
-
-  function automatic [3:0] onehot_way;
-    input [WAYS-1:0] onehot;
-    integer bit_index;
-    begin
-      onehot_way = 4'd0;
-      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
-        if (onehot[bit_index]) onehot_way = onehot_way | bit_index[3:0];
-      end
-    end
-  endfunction
 
   function automatic wake_of;
     input [1:0] kind;

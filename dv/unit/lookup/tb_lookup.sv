@@ -217,6 +217,7 @@ module tb_lookup;
       .ms_cam_idx_t2          (ms_cam_idx_t2),
       .ms_cam_victim_t2       (ms_cam_victim_t2),
       .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
+      .ms_cam_adopt_t2        (1'b0),
       .ms_set_ways_t2         (ms_set_ways_t2),
       .ms_free_count          (ms_free_count),
       .ms_maint_free          (ms_maint_free),
@@ -242,6 +243,7 @@ module tb_lookup;
       .ms_alloc_idx           (ms_alloc_idx),
       .tp_merge_valid_t3      (tp_merge_valid_t3),
       .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_merge_adopt_t3      (),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
       .ms_retire_set          (ms_retire_set),
@@ -1917,6 +1919,33 @@ module tb_lookup;
                      err_last_kind));
     if (u_dir.u_oos_ram.mem[s][way] != 1'b1) fail("way not taken out of use");
     if (find_way(b) < 0 || find_way(b) == way) fail("line not refilled in another way");
+
+    // every tag word of a set broken: one way stays in service and takes the next miss
+    s = 9;
+    for (int w = 0; w < 16; w++) warm_line(line_of(s, 700 + w));
+    drain(3000);
+    row = u_dir.u_tag_ram.mem[s];
+    for (int w = 0; w < 16; w++) begin
+      row[w*TAG_CODE_W+1] = ~row[w*TAG_CODE_W+1];
+      row[w*TAG_CODE_W+2] = ~row[w*TAG_CODE_W+2];
+      ref_valid[s][w] = 1'b0;
+    end
+    u_dir.u_tag_ram.mem[s] = row;
+    for (int round = 0; round < 3; round++) begin
+      logic [41:0] fresh;
+      fresh = line_of(s, 800 + round);
+      send_request(3, YL2_OPC_READ_SHARED, fresh);
+      drain(3000);
+      // which way stays in service is free, so the model takes it from the array once
+      if (round == 0) ref_oos[s] = u_dir.u_oos_ram.mem[s];
+      if ($countones(u_dir.u_oos_ram.mem[s]) != 15)
+        fail($sformatf("ways %h out of use in a set with every tag word broken",
+                       u_dir.u_oos_ram.mem[s]));
+      else if (find_way(fresh) < 0 || ref_oos[s][find_way(fresh)])
+        fail($sformatf("miss to a set with one way in service took way %0d", find_way(fresh)));
+      send_request(3, YL2_OPC_EVICT_CLEAN, fresh);
+      drain(3000);
+    end
     err_injected = 1'b0;
   endtask
 
