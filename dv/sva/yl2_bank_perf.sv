@@ -1,7 +1,8 @@
 module yl2_bank_perf #(
     parameter int BANK = 0,
     parameter int ENTRIES = 32,
-    parameter int WB_ENTRIES = 16
+    parameter int WB_ENTRIES = 16,
+    parameter int SLOTS = 52
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,24 +17,33 @@ module yl2_bank_perf #(
     input logic [4:0] r_id,
     input logic r_last,
     input logic [ENTRIES:0] gnt_done,
-    input logic cmp_done_valid,
-    input logic [5:0] cmp_done_idx,
+    input logic cmp_valid,
+    input logic cmp_ready,
+    input logic [5:0] cmp_idx,
     input logic retire_valid,
     input logic [5:0] retire_idx,
     input logic [WB_ENTRIES-1:0] wb_valid,
     input logic t3_done_valid,
     input logic t3_alloc_valid,
+    input logic t3_merge_valid,
+    input logic t3_merge_adopt,
     input logic [1:0] t3_action,
     input logic [1:0] t3_wait,
+    input logic pick_valid,
     input logic wq_ready,
     input logic [7:0] snoop_block,
-    input logic [8:0] gntd_avail
+    input logic [SLOTS-1:0] slot_occupied,
+    input logic [SLOTS-1:0] slot_arrived,
+    input logic [SLOTS-1:0] slot_credit_ok,
+    input logic [1:0] slot_phase[0:SLOTS-1]
 );
 
   localparam logic [1:0] ACT_PARK = 2'd1;
   localparam logic [1:0] WAIT_ANY = 2'd1;
   localparam logic [1:0] WAIT_SET = 2'd2;
   localparam logic [1:0] WAIT_WB = 2'd3;
+  localparam logic [1:0] PHASE_QUEUED = 2'd0;
+  localparam logic [1:0] PHASE_READY = 2'd3;
 
   typedef enum int {
     PH_ALLOC_AR,
@@ -41,6 +51,7 @@ module yl2_bank_perf #(
     PH_R_GNT,
     PH_R_CMP,
     PH_R_RETIRE,
+    PH_ALLOC_RETIRE,
     PHASES
   } phase_e;
 
@@ -59,6 +70,7 @@ module yl2_bank_perf #(
   longint unsigned t_alloc[ENTRIES];
   longint unsigned t_ar[ENTRIES];
   longint unsigned t_last[ENTRIES];
+  bit seen_alloc[ENTRIES];
   bit seen_ar[ENTRIES];
   bit seen_first[ENTRIES];
   bit seen_last[ENTRIES];
@@ -69,112 +81,159 @@ module yl2_bank_perf #(
   longint unsigned block_cycles[BLOCKS];
   longint unsigned wb_sum;
   int wb_peak;
+  longint unsigned merges;
+  longint unsigned adoptions;
   logic [ENTRIES-1:0] gnt_done_q;
 
   logic [4:0] alloc_entry;
   logic [4:0] cmp_entry;
   logic [4:0] retire_entry;
+  logic [SLOTS-1:0] slot_waiting;
+  logic credit_held;
 
   assign alloc_entry  = alloc_idx[4:0];
-  assign cmp_entry    = cmp_done_idx[4:0];
+  assign cmp_entry    = cmp_idx[4:0];
   assign retire_entry = retire_idx[4:0];
+
+  // requests that T0 could choose but for a grant credit
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++)
+    slot_waiting[s] = slot_occupied[s] && slot_arrived[s] && !slot_credit_ok[s] &&
+        (slot_phase[s] == PHASE_QUEUED || slot_phase[s] == PHASE_READY);
+  end
+  assign credit_held = |slot_waiting;
 
   initial enabled = $test$plusargs("perf_phases");
 
-  function automatic void add(phase_e phase, longint unsigned start);
-    phase_sum[phase] += cycle - start;
-    phase_count[phase]++;
+  // controls for the performance tests
+  function automatic void start();
+    cycle = 0;
+    wb_sum = 0;
+    wb_peak = 0;
+    merges = 0;
+    adoptions = 0;
+    for (int p = 0; p < PHASES; p++) begin
+      phase_sum[p]   = 0;
+      phase_count[p] = 0;
+    end
+    for (int b = 0; b < BLOCKS; b++) block_cycles[b] = 0;
+    enabled = 1'b1;
   endfunction
 
-  always_ff @(posedge clk) begin
+  function automatic void stop();
+    enabled = 1'b0;
+  endfunction
+
+  function automatic real mean(phase_e phase);
+    return phase_count[phase] == 0 ? 0.0 : real'(phase_sum[phase]) / real'(phase_count[phase]);
+  endfunction
+
+  function automatic real wb_average();
+    return cycle == 0 ? 0.0 : real'(wb_sum) / real'(cycle);
+  endfunction
+
+  function automatic void report();
+    $display("PERF bank %0d phases over %0d cycles: allocation to AR %0.1f, AR to first R %0.1f, last R to grant %0.1f, to completion write %0.1f, to retirement %0.1f, allocation to retirement %0.1f (%0d fills)",
+             BANK, cycle, mean(PH_ALLOC_AR), mean(PH_AR_R), mean(PH_R_GNT), mean(PH_R_CMP),
+             mean(PH_R_RETIRE), mean(PH_ALLOC_RETIRE), phase_count[PH_R_RETIRE]);
+    $display("PERF bank %0d writeback entries in use: %0.2f average, %0d peak; %0d reads adopted by prefetch entries, %0d merged",
+             BANK, wb_average(), wb_peak, adoptions, merges);
+    $display("PERF bank %0d misses parked for no entry %0d, no writeback entry %0d, set conflict %0d; cycles T0 idle for a grant credit %0d, for a snoop block %0d, write queue full %0d",
+             BANK, block_cycles[BL_ENTRY], block_cycles[BL_WB], block_cycles[BL_SET],
+             block_cycles[BL_CREDIT], block_cycles[BL_SNOOP], block_cycles[BL_WQ]);
+  endfunction
+
+  // entry events
+  always @(posedge clk) begin
     if (!rst_n || !init_done) begin
-      gnt_done_q <= '0;
+      gnt_done_q = '0;
       for (int e = 0; e < ENTRIES; e++) begin
-        seen_ar[e] <= 1'b0;
-        seen_first[e] <= 1'b0;
-        seen_last[e] <= 1'b0;
-        seen_gnt[e] <= 1'b0;
-        seen_cmp[e] <= 1'b0;
+        seen_alloc[e] = 1'b0;
+        seen_ar[e] = 1'b0;
+        seen_first[e] = 1'b0;
+        seen_last[e] = 1'b0;
+        seen_gnt[e] = 1'b0;
+        seen_cmp[e] = 1'b0;
       end
     end else if (enabled) begin
-      cycle <= cycle + 1;
-      gnt_done_q <= gnt_done[ENTRIES-1:0];
+      cycle++;
 
-      // entry events
-      if (alloc_valid && !alloc_idx[5]) begin
-        t_alloc[alloc_entry] <= cycle;
-        seen_ar[alloc_entry] <= 1'b0;
-        seen_first[alloc_entry] <= 1'b0;
-        seen_last[alloc_entry] <= 1'b0;
-        seen_gnt[alloc_entry] <= 1'b0;
-        seen_cmp[alloc_entry] <= 1'b0;
-      end
-      if (ar_valid && ar_ready) begin
-        add(PH_ALLOC_AR, t_alloc[ar_id]);
-        t_ar[ar_id] <= cycle;
-        seen_ar[ar_id] <= 1'b1;
+      if (ar_valid && ar_ready && seen_alloc[ar_id]) begin
+        phase_sum[PH_ALLOC_AR] += cycle - t_alloc[ar_id];
+        phase_count[PH_ALLOC_AR]++;
+        t_ar[ar_id] = cycle;
+        seen_ar[ar_id] = 1'b1;
       end
       if (r_valid && r_ready && seen_ar[r_id]) begin
-        if (!seen_first[r_id]) add(PH_AR_R, t_ar[r_id]);
-        seen_first[r_id] <= 1'b1;
+        if (!seen_first[r_id]) begin
+          phase_sum[PH_AR_R] += cycle - t_ar[r_id];
+          phase_count[PH_AR_R]++;
+        end
+        seen_first[r_id] = 1'b1;
         if (r_last) begin
-          t_last[r_id] <= cycle;
-          seen_last[r_id] <= 1'b1;
+          t_last[r_id] = cycle;
+          seen_last[r_id] = 1'b1;
         end
       end
       for (int e = 0; e < ENTRIES; e++) begin
         if (gnt_done[e] && !gnt_done_q[e] && seen_last[e] && !seen_gnt[e]) begin
-          add(PH_R_GNT, t_last[e]);
-          seen_gnt[e] <= 1'b1;
+          phase_sum[PH_R_GNT] += cycle - t_last[e];
+          phase_count[PH_R_GNT]++;
+          seen_gnt[e] = 1'b1;
         end
       end
-      if (cmp_done_valid && !cmp_done_idx[5] && seen_last[cmp_entry] && !seen_cmp[cmp_entry]) begin
-        add(PH_R_CMP, t_last[cmp_entry]);
-        seen_cmp[cmp_entry] <= 1'b1;
+      gnt_done_q = gnt_done[ENTRIES-1:0];
+      if (cmp_valid && cmp_ready && !cmp_idx[5] && seen_last[cmp_entry] && !seen_cmp[cmp_entry])
+      begin
+        phase_sum[PH_R_CMP] += cycle - t_last[cmp_entry];
+        phase_count[PH_R_CMP]++;
+        seen_cmp[cmp_entry] = 1'b1;
       end
       if (retire_valid && !retire_idx[5] && seen_last[retire_entry]) begin
-        add(PH_R_RETIRE, t_last[retire_entry]);
-        seen_last[retire_entry] <= 1'b0;
-        seen_ar[retire_entry] <= 1'b0;
+        phase_sum[PH_R_RETIRE] += cycle - t_last[retire_entry];
+        phase_count[PH_R_RETIRE]++;
+        phase_sum[PH_ALLOC_RETIRE] += cycle - t_alloc[retire_entry];
+        phase_count[PH_ALLOC_RETIRE]++;
+      end
+      if (retire_valid && !retire_idx[5]) begin
+        seen_alloc[retire_entry] = 1'b0;
+        seen_ar[retire_entry] = 1'b0;
+        seen_first[retire_entry] = 1'b0;
+        seen_last[retire_entry] = 1'b0;
+      end
+      if (alloc_valid && !alloc_idx[5]) begin
+        t_alloc[alloc_entry] = cycle;
+        seen_alloc[alloc_entry] = 1'b1;
+        seen_ar[alloc_entry] = 1'b0;
+        seen_first[alloc_entry] = 1'b0;
+        seen_last[alloc_entry] = 1'b0;
+        seen_gnt[alloc_entry] = 1'b0;
+        seen_cmp[alloc_entry] = 1'b0;
       end
 
       // writeback entries in use
-      wb_sum <= wb_sum + longint'($countones(wb_valid));
-      if (int'($countones(wb_valid)) > wb_peak) wb_peak <= int'($countones(wb_valid));
+      wb_sum += longint'($countones(wb_valid));
+      if (int'($countones(wb_valid)) > wb_peak) wb_peak = int'($countones(wb_valid));
 
-      // lookups that found no resource to allocate with
+      if (t3_merge_valid && t3_merge_adopt) adoptions++;
+      else if (t3_merge_valid) merges++;
+
+      // misses that found no resource to allocate with
       if (t3_done_valid && !t3_alloc_valid && t3_action == ACT_PARK) begin
         if (t3_wait == WAIT_ANY) block_cycles[BL_ENTRY]++;
         if (t3_wait == WAIT_WB) block_cycles[BL_WB]++;
         if (t3_wait == WAIT_SET) block_cycles[BL_SET]++;
       end
 
-      // cycles in which T0 holds requests back
-      if (gntd_avail != '1) block_cycles[BL_CREDIT]++;
-      if (snoop_block != '0) block_cycles[BL_SNOOP]++;
+      // cycles in which T0 issues nothing while requests wait
+      if (!pick_valid && credit_held) block_cycles[BL_CREDIT]++;
+      if (!pick_valid && snoop_block != '0) block_cycles[BL_SNOOP]++;
       if (!wq_ready) block_cycles[BL_WQ]++;
     end
   end
 
-  function automatic real mean(phase_e phase);
-    return phase_count[phase] == 0 ? 0.0 : real'(phase_sum[phase]) / real'(phase_count[phase]);
-  endfunction
-
   final begin
-    if (enabled) begin
-      $display("perf bank %0d: %0d cycles", BANK, cycle);
-      $display("perf bank %0d: allocation to AR %0.1f (%0d), AR to first R %0.1f (%0d)", BANK,
-               mean(PH_ALLOC_AR), phase_count[PH_ALLOC_AR], mean(PH_AR_R), phase_count[PH_AR_R]);
-      $display("perf bank %0d: last R to grant %0.1f (%0d), to completion write %0.1f (%0d), to retirement %0.1f (%0d)",
-               BANK, mean(PH_R_GNT), phase_count[PH_R_GNT], mean(PH_R_CMP),
-               phase_count[PH_R_CMP], mean(PH_R_RETIRE), phase_count[PH_R_RETIRE]);
-      $display("perf bank %0d: writeback entries in use %0.2f average, %0d peak", BANK,
-               cycle == 0 ? 0.0 : real'(wb_sum) / real'(cycle), wb_peak);
-      $display("perf bank %0d: misses parked for no entry %0d, no writeback entry %0d, set conflict %0d",
-               BANK, block_cycles[BL_ENTRY], block_cycles[BL_WB], block_cycles[BL_SET]);
-      $display("perf bank %0d: T0 held by grant credit %0d, snoop block %0d, write queue full %0d cycles",
-               BANK, block_cycles[BL_CREDIT], block_cycles[BL_SNOOP], block_cycles[BL_WQ]);
-    end
+    if (enabled && $test$plusargs("perf_phases")) report();
   end
 
 endmodule
@@ -195,16 +254,23 @@ bind yl2_bank yl2_bank_perf #(
     .r_id(m_axi_rid),
     .r_last(m_axi_rlast),
     .gnt_done(u_mshr.gnt_done_q),
-    .cmp_done_valid(tp_cmp_done_valid),
-    .cmp_done_idx(tp_cmp_done_idx),
+    .cmp_valid(ms_cmp_valid),
+    .cmp_ready(tp_cmp_ready),
+    .cmp_idx(ms_cmp_idx),
     .retire_valid(ms_retire_valid),
     .retire_idx(ms_retire_idx),
     .wb_valid(u_mem.wb_valid),
     .t3_done_valid(u_tagpipe.done_valid_t3),
     .t3_alloc_valid(tp_alloc_valid_t3),
+    .t3_merge_valid(tp_merge_valid_t3),
+    .t3_merge_adopt(tp_merge_adopt_t3),
     .t3_action(u_tagpipe.u_dec.done_action_t3),
     .t3_wait(u_tagpipe.u_dec.done_wait_t3),
+    .pick_valid(u_tagpipe.pick_valid_t0),
     .wq_ready(u_tagpipe.wq_in_ready),
     .snoop_block(sn_block_src),
-    .gntd_avail(u_tagpipe.gntd_avail)
+    .slot_occupied(u_tagpipe.u_inq.occupied),
+    .slot_arrived(u_tagpipe.u_inq.arrived),
+    .slot_credit_ok(u_tagpipe.u_inq.credit_ok),
+    .slot_phase(u_tagpipe.u_inq.phase)
 );

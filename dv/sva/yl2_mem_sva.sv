@@ -58,6 +58,7 @@ module yl2_mem_sva #(
     input logic [ENTRIES-1:0] wb_wait,
     input logic [ENTRIES-1:0] wb_issued,
     input logic [ENTRIES-1:0] wb_done,
+    input logic [ENTRIES-1:0] b_now,
     input logic [ LINE_W-1:0] wb_line            [ENTRIES]
 );
 
@@ -65,11 +66,12 @@ module yl2_mem_sva #(
   endclocking
   default disable iff (!rst_n);
 
-  // writes of a line still waiting for B, other than the given entry
+  // writes of a line still waiting for B, other than the given entry (a B of this cycle has
+  // reached the memory before any read pushed now)
   function automatic logic line_write_open(logic [LINE_W-1:0] line, int except);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry != except && wb_valid[entry] && wb_issued[entry] && !wb_done[entry] &&
-          wb_line[entry] == line)
+          !b_now[entry] && wb_line[entry] == line)
         return 1'b1;
     end
     return 1'b0;

@@ -14,6 +14,11 @@ module yl2_mshr_sva #(
     input logic tp_alloc_wb_t3,
     input logic tp_merge_valid_t3,
     input logic [5:0] tp_merge_idx_t3,
+    input logic tp_merge_adopt_t3,
+    input logic [3:0] tp_alloc_opcode_t3,
+    input logic [3:0] ent_opc[0:32],
+    input logic [32:0] gnt_q,
+    input logic [32:0] cmp_sent_q,
     input logic ms_retire_valid,
     input logic [5:0] ms_retire_idx,
     input logic [5:0] ms_free_count,
@@ -25,7 +30,6 @@ module yl2_mshr_sva #(
     input logic [32:0] fill1_q,
     input logic [32:0] rd_need_q,
     input logic [32:0] snp_wait_q,
-    input logic [32:0] cmp_sent_q,
     input logic [32:0] cmp_done_q,
     input logic [32:0] fill_done,
     input logic [32:0] cam_line_hit,
@@ -104,6 +108,14 @@ module yl2_mshr_sva #(
   merge_into_waiting_miss :
   assert property (tp_merge_valid_t3 |-> act_q[tp_merge_idx_t3] && ent_kind[tp_merge_idx_t3] == 2'd0 &&
                    !fill_done[tp_merge_idx_t3] && ent_mcnt[tp_merge_idx_t3] < 3'd4);
+
+  // a read adopted by a prefetch entry before any of its fill beats
+  adopt_into_prefetch :
+  assert property (tp_merge_valid_t3 && tp_merge_adopt_t3 |-> ent_opc[tp_merge_idx_t3] == 4'd8 &&
+                   !gnt_q[tp_merge_idx_t3] && !fill0_q[tp_merge_idx_t3] &&
+                   !fill1_q[tp_merge_idx_t3] && !cmp_sent_q[tp_merge_idx_t3]);
+  adopt_read_request :
+  assert property (tp_merge_valid_t3 && tp_merge_adopt_t3 |-> tp_alloc_opcode_t3 <= 4'd2);
 
   // cam
   cam_single_match :

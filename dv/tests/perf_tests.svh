@@ -5,6 +5,9 @@
   localparam int PERF_WAYS = 16;
   localparam int PERF_STREAM_WINDOW = 8_000;
   localparam int PERF_RAMP = 2_000;
+  localparam int PERF_MEMORY_LATENCY = 60;
+  localparam real PERF_DIRTY_LOW = 0.45;
+  localparam real PERF_DIRTY_HIGH = 0.55;
   localparam longint PERF_HIT_TAG = 2000;
   localparam longint PERF_PREFILL_TAG = 3000;
   localparam longint PERF_STREAM_TAG = 4000;
@@ -166,6 +169,35 @@
     for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, read_latency, 100, 1'b0, 1'b0);
   endfunction
 
+  function automatic void perf_write_latency(input int latency);
+    gen_mem[0].u_mem.write_latency = latency;
+    gen_mem[1].u_mem.write_latency = latency;
+    gen_mem[2].u_mem.write_latency = latency;
+    gen_mem[3].u_mem.write_latency = latency;
+  endfunction
+
+  // miss phase monitors bound in the banks
+  function automatic void perf_phases_start();
+    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.start();
+    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.start();
+    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.start();
+    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.start();
+  endfunction
+
+  function automatic void perf_phases_stop();
+    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.stop();
+    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.stop();
+    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.stop();
+    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.stop();
+  endfunction
+
+  function automatic void perf_phases_report();
+    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.report();
+    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.report();
+    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.report();
+    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.report();
+  endfunction
+
   task automatic perf_flush_all();
     for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
     wait_idle(64);
@@ -214,13 +246,18 @@
     wait_idle(64);
   endtask
 
-  // every way filled, odd ways dirty, then a stream of new lines
+  // Every way is filled, odd ways by stores, so victims alternate clean and dirty. Loads and
+  // stores both insert at the same RRPV and evictions keep it, so each set gives up its prefill
+  // ways in way order.
   task automatic test_perf_stream();
     int failed_banks;
     longint reads;
     longint writes;
+    real write_share;
+    if (PREF_EN == 0) finish(1'b0, "the stream is measured with the prefetcher built in");
     perf_core_knobs(48, 64);
     perf_memory_knobs(20);
+    perf_write_latency(20);
     for (int way = 0; way < PERF_WAYS; way++)
       for (int set = 0; set < SETS; set++)
         for (int bank = 0; bank < BANKS; bank++) begin
@@ -228,22 +265,25 @@
           logic [47:0] addr;
           core = (set * BANKS + bank + way) % CORES;
           addr = {make_line(bank, set, PERF_PREFILL_TAG + longint'(way), SET_BITS), 6'd0};
-          if (way % 2 == 1) push_write(core, addr, '1, 1'b1);
-          else push(core, CMD_LOAD, addr);
+          push(core, way % 2 == 1 ? CMD_STORE : CMD_LOAD, addr);
         end
     perf_flush_all();
     $display("PERF stream: prefill of %0d lines done at cycle %0d", SETS * BANKS * PERF_WAYS,
              cycle_count);
 
-    perf_memory_knobs(60);
+    // memory answers reads and writes after 60 cycles and never stalls
+    perf_memory_knobs(PERF_MEMORY_LATENCY);
+    perf_write_latency(PERF_MEMORY_LATENCY);
     for (int core = 0; core < CORES; core++) perf_stream_next[core] = 0;
     perf_stream_mode = 1'b1;
     perf_feed_on = 1'b1;
     run_cycles(PERF_RAMP);
     perf_clear_window();
+    perf_phases_start();
     perf_window = 1'b1;
     run_cycles(PERF_STREAM_WINDOW);
     perf_window = 1'b0;
+    perf_phases_stop();
     perf_feed_on = 1'b0;
     perf_stream_mode = 1'b0;
 
@@ -264,9 +304,13 @@
       reads += perf_ar_count[bank];
       writes += perf_aw_count[bank];
     end
-    $display("PERF stream: %0d cycles, dirty victims %0.1f%% of misses", perf_cycles,
-             reads > 0 ? 100.0 * real'(writes) / real'(reads) : 0.0);
+    perf_phases_report();
+    write_share = reads > 0 ? real'(writes) / real'(reads) : 0.0;
+    $display("PERF stream: %0d cycles, writebacks %0.1f%% of reads (required %0.0f%% to %0.0f%%)",
+             perf_cycles, 100.0 * write_share, 100.0 * PERF_DIRTY_LOW, 100.0 * PERF_DIRTY_HIGH);
     for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+    if (write_share < PERF_DIRTY_LOW || write_share > PERF_DIRTY_HIGH)
+      finish(1'b0, $sformatf("writebacks are %0.1f%% of the reads, not half", 100.0 * write_share));
     if (failed_banks > 0)
       finish(1'b0, $sformatf("R busy below %0.0f%% on %0d banks", 100.0 * PERF_R_BUSY_TARGET,
                              failed_banks));

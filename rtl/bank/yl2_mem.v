@@ -209,6 +209,8 @@ module yl2_mem (
   wire [ENTRIES-1:0] write_ready;
   wire [ENTRIES-1:0] drop;
   wire [ENTRIES-1:0] free_on_b;
+  // the entry whose B arrives this cycle is freed at once
+  wire [ENTRIES-1:0] b_now;
   wire [ENTRIES-1:0] superseded;
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] read_match;
@@ -228,7 +230,8 @@ module yl2_mem (
           (has_data[entry] || wb_poison[entry]) && cleared[entry] && !(|wb_after[entry]);
       assign drop[entry] = wb_valid[entry] && wb_wait[entry] && wb_released[entry] &&
           !has_data[entry] && !wb_poison[entry] && !wb_issued[entry];
-      assign free_on_b[entry] = wb_valid[entry] && wb_done[entry] &&
+      assign b_now[entry] = m_axi_bvalid && m_axi_bready && m_axi_bid[YL2_WB_W-1:0] == entry;
+      assign free_on_b[entry] = wb_valid[entry] && (wb_done[entry] || b_now[entry]) &&
           !(fwd_active && fwd_idx == entry);
       assign alloc_match[entry] = wb_valid[entry] && (wb_line[entry] == tp_wb_line_t3);
       assign read_match[entry] = wb_valid[entry] && (wb_line[entry] == rq_line);
@@ -285,7 +288,7 @@ module yl2_mem (
   );
 
   // reads: forward from the youngest entry holding the line, else memory
-  wire [ENTRIES-1:0] source = read_match & has_data & ~superseded & ~wb_done;
+  wire [ENTRIES-1:0] source = read_match & has_data & ~superseded & ~wb_done & ~b_now;
   wire forward = |source;
   wire source_complete = |(source & data_complete);
   reg [YL2_WB_W-1:0] source_idx;
@@ -304,18 +307,28 @@ module yl2_mem (
   wire ar_push = rq_valid && !forward && ar_in_ready;
   assign rq_ready = fwd_start || ar_push;
 
+  // a read passes the empty queue in the cycle it arrives
+  wire rq_queued;
+  wire [YL2_MEM_ID_W-1:0] rq_queued_id;
+  wire [YL2_LINE_W-1:0] rq_queued_line;
+  wire rq_bypass = !rq_queued && rq_ready;
+
+  assign rq_valid = rq_queued || ms_rd_valid;
+  assign rq_id = rq_queued ? rq_queued_id : ms_rd_id;
+  assign rq_line = rq_queued ? rq_queued_line : ms_rd_line;
+
   yl2_fifo #(
       .WIDTH(YL2_MEM_ID_W + YL2_LINE_W),
       .DEPTH(2)
   ) u_read_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ms_rd_valid),
+      .in_valid (ms_rd_valid && !rq_bypass),
       .in_ready (mm_rd_ready),
       .in_data  ({ms_rd_id, ms_rd_line}),
-      .out_valid(rq_valid),
-      .out_ready(rq_ready),
-      .out_data ({rq_id, rq_line}),
+      .out_valid(rq_queued),
+      .out_ready(rq_queued && rq_ready),
+      .out_data ({rq_queued_id, rq_queued_line}),
       .count    ()
   );
 
@@ -333,10 +346,13 @@ module yl2_mem (
   wire slot_taken;
   wire fwd_read = fwd_active && !slot_taken;
   wire w_space = ({1'b0, w_count} + {2'b00, w_inflight_q}) < 3'd2;
-  wire w_read = !fwd_read && wr_active && w_space;
+  // the first beat of a write is read in the cycle the write is chosen
+  wire w_read = !fwd_read && (wr_active || wr_start) && w_space;
+  wire [YL2_WB_W-1:0] w_idx_now = wr_active ? wr_idx : write_grant_idx;
+  wire w_beat_now = wr_active && wr_beat;
   wire buffer_ren = fwd_read || w_read;
-  wire [YL2_WB_W-1:0] read_idx = fwd_read ? fwd_idx : wr_idx;
-  wire read_beat = fwd_read ? fwd_beat : wr_beat;
+  wire [YL2_WB_W-1:0] read_idx = fwd_read ? fwd_idx : w_idx_now;
+  wire read_beat = fwd_read ? fwd_beat : w_beat_now;
   wire read_snoop = read_beat ? wb_snoop_beat1[read_idx] : wb_snoop_beat0[read_idx];
 
   wire [BEAT_W-1:0] array_copy;
@@ -563,12 +579,12 @@ module yl2_mem (
       held0 <= {READ_IDS{1'b0}};
       held1 <= {READ_IDS{1'b0}};
     end else begin
-      r_valid_q <= r_take;
-      r_direct_q <= direct;
-      r_error_q <= r_take && r_error;
+      r_valid_q   <= r_take;
+      r_direct_q  <= direct;
+      r_error_q   <= r_take && r_error;
       store_out_q <= store_read;
       if (store_read) begin
-        store_out_id_q <= store_id;
+        store_out_id_q   <= store_id;
         store_out_beat_q <= store_beat;
       end
       credits_q <= credits_next;
@@ -674,7 +690,7 @@ module yl2_mem (
       if (wr_start) begin
         wr_active <= 1'b1;
         wr_idx    <= write_grant_idx;
-        wr_beat   <= 1'b0;
+        wr_beat   <= w_read;
       end else if (w_read) begin
         wr_beat <= 1'b1;
         if (wr_beat) wr_active <= 1'b0;

@@ -9,6 +9,7 @@ module yl2_mshr #(
     ms_cam_idx_t2,
     ms_cam_victim_t2,
     ms_cam_mergeable_t2,
+    ms_cam_adopt_t2,
     ms_set_ways_t2,
     ms_free_count,
     ms_maint_free,
@@ -34,6 +35,7 @@ module yl2_mshr #(
     ms_alloc_idx,
     tp_merge_valid_t3,
     tp_merge_idx_t3,
+    tp_merge_adopt_t3,
     ms_retire_valid,
     ms_retire_idx,
     ms_retire_set,
@@ -125,6 +127,7 @@ module yl2_mshr #(
   output [YL2_MSHR_W-1:0] ms_cam_idx_t2;
   output ms_cam_victim_t2;
   output ms_cam_mergeable_t2;
+  output ms_cam_adopt_t2;
   output [YL2_WAYS-1:0] ms_set_ways_t2;
   output [YL2_MSHR_W-1:0] ms_free_count;
   output ms_maint_free;
@@ -152,6 +155,7 @@ module yl2_mshr #(
   output reg [YL2_MSHR_W-1:0] ms_alloc_idx;
   input tp_merge_valid_t3;
   input [YL2_MSHR_W-1:0] tp_merge_idx_t3;
+  input tp_merge_adopt_t3;
 
   // retirement and completion
   output reg ms_retire_valid;
@@ -331,6 +335,31 @@ module yl2_mshr #(
   reg [YL2_MSHR_W-1:0] free_q;
   reg [YL2_MSHR_W-1:0] busy_q;
 
+  // fill beats, one cycle after the memory
+  reg f1_valid_q;
+  reg [YL2_MEM_ID_W-1:0] f1_id_q;
+  reg f1_beat_q;
+  reg [YL2_DATA_W-1:0] f1_data_q;
+  reg f1_poison_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= mm_fill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mm_fill_valid) begin
+      f1_id_q <= mm_fill_id;
+      f1_beat_q <= mm_fill_beat;
+      f1_data_q <= mm_fill_data;
+      f1_poison_q <= mm_fill_poison;
+    end
+  end
+
+  wire [YL2_MSHR_W-1:0] f1_idx = {1'b0, f1_id_q};
 
   // a clean keeps its line, so its completion writes only the state
   reg [N-1:0] maint_keeps;
@@ -366,7 +395,7 @@ module yl2_mshr #(
       case (ent_kind[e])
         KIND_ALLOC: begin
           gnt_ready[e] = fill_done[e];
-          cmp_ready[e] = fill_done[e];
+          cmp_ready[e] = fill_done[e] || fill_closing[e];
         end
         KIND_TRANS: begin
           gnt_ready[e] = snp_idle[e];
@@ -401,6 +430,7 @@ module yl2_mshr #(
   reg [N-1:0] cam_line_hit;
   reg [N-1:0] cam_victim_hit;
   reg [N-1:0] merge_ok;
+  reg [N-1:0] adopt_ok;
   reg [YL2_WAYS-1:0] set_ways;
   reg [YL2_MSHR_W-1:0] cam_idx;
 
@@ -414,6 +444,10 @@ module yl2_mshr #(
       cam_victim_hit[e] = act_q[e] && vcam_q[e] && ent_vline[e] == tp_cam_line_t2;
       merge_ok[e] = ent_kind[e] == KIND_ALLOC && !fill_done[e] && !fill_closing[e] &&
           (ent_mcnt[e] + {2'b00, tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]}) < MERGE_LIMIT;
+      // No fill beat may have passed the fill stage, so the grant and the completion see the
+      // adopted requester.
+      adopt_ok[e] = merge_ok[e] && ent_opc[e] == YL2_OPC_PREFETCH && !gnt_q[e] && !fill0_q[e] &&
+          !fill1_q[e] && !(f1_valid_q && f1_idx == e[YL2_MSHR_W-1:0]);
       if (cam_line_hit[e] || cam_victim_hit[e]) cam_idx = cam_idx | e[YL2_MSHR_W-1:0];
       if (act_q[e] && ent_kind[e] != KIND_NOALLOC && ent_set[e] == tp_cam_set_t2)
         set_ways[ent_way[e]] = 1'b1;
@@ -424,6 +458,7 @@ module yl2_mshr #(
   assign ms_cam_idx_t2 = cam_idx;
   assign ms_cam_victim_t2 = |cam_victim_hit;
   assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit);
+  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit);
   assign ms_set_ways_t2 = set_ways;
   assign ms_free_count = free_q;
   assign ms_maint_free = !act_q[YL2_MSHR_MAINT];
@@ -491,32 +526,6 @@ module yl2_mshr #(
     endcase
   end
 
-  // fill beats, one cycle after the memory
-  reg f1_valid_q;
-  reg [YL2_MEM_ID_W-1:0] f1_id_q;
-  reg f1_beat_q;
-  reg [YL2_DATA_W-1:0] f1_data_q;
-  reg f1_poison_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f1_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= mm_fill_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mm_fill_valid) begin
-      f1_id_q <= mm_fill_id;
-      f1_beat_q <= mm_fill_beat;
-      f1_data_q <= mm_fill_data;
-      f1_poison_q <= mm_fill_poison;
-    end
-  end
-
-  wire [YL2_MSHR_W-1:0] f1_idx = {1'b0, f1_id_q};
-
   // a lookup merges in T3 what it saw in T2, so the last beat in flight already closes the entry
   always @(*) begin : closing_beat
     integer e;
@@ -569,8 +578,14 @@ module yl2_mshr #(
   reg gntn_valid_q;
   reg cmp_valid_q;
 
+  // a miss without a back-invalidation sends its read in the cycle after allocation
+  wire alloc_reads = tp_alloc_valid_t3 && !alloc_snp &&
+      (tp_alloc_kind_t3 == KIND_ALLOC || tp_alloc_kind_t3 == KIND_NOALLOC);
+  wire rd_free = !rd_valid_q || mm_rd_ready;
+  wire rd_direct = alloc_reads && rd_free && !rd_any;
+
   wire snp_load = snp_any && (!snp_valid_q || sn_snp_ready);
-  wire rd_load = rd_any && (!rd_valid_q || mm_rd_ready);
+  wire rd_load = rd_any && rd_free;
   wire take_fire = take_any && !f1_take;
   wire dreq_load = dreq_any && (!dreq_valid_q || dt_ms_ready);
   wire gntn_load = gntn_any && (!gntn_valid_q || tp_gntn_ready);
@@ -723,7 +738,7 @@ module yl2_mshr #(
     end else begin
       if (snp_load) snp_valid_q <= 1'b1;
       else if (sn_snp_ready) snp_valid_q <= 1'b0;
-      if (rd_load) rd_valid_q <= 1'b1;
+      if (rd_load || rd_direct) rd_valid_q <= 1'b1;
       else if (mm_rd_ready) rd_valid_q <= 1'b0;
       rls_valid_q <= rls_any;
       if (dreq_load) dreq_valid_q <= 1'b1;
@@ -752,7 +767,10 @@ module yl2_mshr #(
           ent_line[snp_gidx], ent_opc[snp_gidx], ent_gst[snp_gidx], ent_src[snp_gidx]
       );
     end
-    if (rd_load) begin
+    if (rd_direct) begin
+      rd_id_q   <= ms_alloc_idx[YL2_MEM_ID_W-1:0];
+      rd_line_q <= tp_alloc_line_t3;
+    end else if (rd_load) begin
       rd_id_q   <= rd_gidx[YL2_MEM_ID_W-1:0];
       rd_line_q <= ent_line[rd_gidx];
     end
@@ -815,6 +833,7 @@ module yl2_mshr #(
   assign ms_cmp_dir = cmp_dir_q;
 
   // entry events
+  wire adopt_merge = tp_merge_valid_t3 && tp_merge_adopt_t3;
   wire alloc_miss = tp_alloc_valid_t3 && tp_alloc_kind_t3 != KIND_MAINT;
   wire retire_miss = ms_retire_valid && ms_retire_idx != YL2_MSHR_MAINT;
   wire dreq_accept = dreq_valid_q && dt_ms_ready;
@@ -829,7 +848,12 @@ module yl2_mshr #(
       ent_gst[sn_done_idx]
   );
   wire [YL2_DIR_W-1:0] kept_dir = trans_dir(
-      ent_dir[sn_done_idx], ent_tgt[sn_done_idx], sn_done_kept, sn_done_data, ent_src[sn_done_idx], 1'b0,
+      ent_dir[sn_done_idx],
+      ent_tgt[sn_done_idx],
+      sn_done_kept,
+      sn_done_data,
+      ent_src[sn_done_idx],
+      1'b0,
       ent_gst[sn_done_idx]
   );
   wire done_forwarded = ent_kind[sn_done_idx] == KIND_TRANS && gnt_q[sn_done_idx] &&
@@ -872,7 +896,8 @@ module yl2_mshr #(
           act_q[e] <= 1'b1;
           snp_need_q[e] <= alloc_snp;
           snp_wait_q[e] <= 1'b0;
-          rd_need_q[e] <= tp_alloc_kind_t3 == KIND_ALLOC || tp_alloc_kind_t3 == KIND_NOALLOC;
+          rd_need_q[e] <= (tp_alloc_kind_t3 == KIND_ALLOC || tp_alloc_kind_t3 == KIND_NOALLOC) &&
+              !rd_direct;
           rls_need_q[e] <= alloc_wb_wait;
           fill0_q[e] <= 1'b0;
           fill1_q[e] <= 1'b0;
@@ -888,8 +913,10 @@ module yl2_mshr #(
           ent_mcnt[e] <= 3'd0;
         end else begin
           if (retire_grant[e]) act_q[e] <= 1'b0;
-          if (tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0])
+          if (tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]) begin
             ent_mcnt[e] <= ent_mcnt[e] + 3'd1;
+            if (tp_merge_adopt_t3) gnt_q[e] <= 1'b1;
+          end
 
           // snoop
           if (snp_load && snp_grant[e]) begin
@@ -949,6 +976,12 @@ module yl2_mshr #(
         ent_sop[e] <= alloc_sop;
         ent_sdat[e] <= alloc_sdat;
         ent_wb[e] <= tp_alloc_wb_t3;
+      end else if (adopt_merge && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]) begin
+        ent_src[e]  <= tp_alloc_src_t3;
+        ent_opc[e]  <= tp_alloc_opcode_t3;
+        ent_gst[e]  <= YL2_STATE_E;
+        ent_gdat[e] <= 1'b1;
+        ent_dir[e]  <= fill_dir(tp_alloc_src_t3, 1'b1, YL2_STATE_E);
       end else if (sn_done_valid && sn_done_idx == e[YL2_MSHR_W-1:0] && ent_kind[e] == KIND_TRANS) begin
         ent_dir[e] <= done_dir;
       end else if (sn_done_valid && sn_done_idx == e[YL2_MSHR_W-1:0] && maint_keeps[e]) begin

@@ -449,6 +449,7 @@ module tb_mem;
         if (traffic_on && $urandom_range(99) < read_percent) begin
           automatic int index = $urandom_range(POOL - 1);
           automatic int id = $urandom_range(READ_IDS - 1);
+          for (int step = 0; step < READ_IDS && read_open[id]; step++) id = (id + 1) % READ_IDS;
           if (!line_reading[index] && !read_open[id] && line_settled(index)) begin
             ms_rd_valid <= 1;
             ms_rd_id <= ID_W'(id);

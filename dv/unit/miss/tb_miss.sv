@@ -37,7 +37,7 @@ module tb_miss;
   // tagpipe side
   logic [  41:0] tp_cam_line_t2;
   logic [SW-1:0] tp_cam_set_t2;
-  logic ms_cam_hit_t2, ms_cam_victim_t2, ms_cam_mergeable_t2, ms_maint_free;
+  logic ms_cam_hit_t2, ms_cam_victim_t2, ms_cam_mergeable_t2, ms_cam_adopt_t2, ms_maint_free;
   logic [5:0] ms_cam_idx_t2, ms_free_count, ms_alloc_idx;
   logic [15:0] ms_set_ways_t2;
   logic tp_alloc_valid_t3, tp_alloc_gnt_data_t3, tp_alloc_gnt_t3, tp_alloc_credit_t3;
@@ -48,7 +48,7 @@ module tb_miss;
   logic [3:0] tp_alloc_way_t3, tp_alloc_src_t3, tp_alloc_opcode_t3, tp_alloc_wb_idx_t3;
   logic [14:0] tp_alloc_dir_t3, tp_alloc_victim_dir_t3;
   logic [7:0] tp_alloc_snp_targets_t3;
-  logic tp_merge_valid_t3;
+  logic tp_merge_valid_t3, tp_merge_adopt_t3;
   logic [5:0] tp_merge_idx_t3;
   logic ms_retire_valid;
   logic [5:0] ms_retire_idx;
@@ -135,6 +135,7 @@ module tb_miss;
       .ms_cam_idx_t2          (ms_cam_idx_t2),
       .ms_cam_victim_t2       (ms_cam_victim_t2),
       .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
+      .ms_cam_adopt_t2        (ms_cam_adopt_t2),
       .ms_set_ways_t2         (ms_set_ways_t2),
       .ms_free_count          (ms_free_count),
       .ms_maint_free          (ms_maint_free),
@@ -160,6 +161,7 @@ module tb_miss;
       .ms_alloc_idx           (ms_alloc_idx),
       .tp_merge_valid_t3      (tp_merge_valid_t3),
       .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_merge_adopt_t3      (tp_merge_adopt_t3),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
       .ms_retire_set          (ms_retire_set),
@@ -394,6 +396,7 @@ module tb_miss;
   bit e_sdata_reserved[32];
 
   int entries_used;
+  int adoptions, adopt_percent;
   int allocs, retires, merges_done, snoops_sent, fills_forwarded, grants_from_array, max_retire;
   int kinds_seen[3];
   int data_snoops, back_invals, victim_drops;
@@ -576,6 +579,17 @@ module tb_miss;
            "entry %0d mergeable with %0d merges, %0d fill beats", i, e_merges[i], e_fill_beats[i]));
     if (!ms_cam_mergeable_t2 && must)
       fail($sformatf("entry %0d waiting for memory not mergeable", i));
+
+    // a prefetch entry takes a read as its own until its first fill beat
+    must = !v && e_kind[i] == 0 && e_opc[i] == YL2_OPC_PREFETCH && !e_gnt[i] && merges < 4 &&
+        e_read_sent[i] && e_fill_beats[i] == 0;
+    may = !v && e_kind[i] == 0 && (e_opc[i] == YL2_OPC_PREFETCH && !e_gnt[i] ||
+        e_last_merge_cycle[i] == cycle) && merges < 4 &&
+        (e_fill_beats[i] == 0 || (e_fill_beats[i] == 1 && cycle - e_last_fill[i] <= 1));
+    if (ms_cam_adopt_t2 && !may)
+      fail($sformatf("entry %0d (opc %0d, grant %0d, %0d fill beats) offered for adoption", i,
+                     e_opc[i], e_gnt[i], e_fill_beats[i]));
+    if (!ms_cam_adopt_t2 && must) fail($sformatf("prefetch entry %0d not offered for adoption", i));
   endtask
 
   // tagpipe allocation
@@ -592,6 +606,35 @@ module tb_miss;
 
     tp_alloc_valid_t3 <= 1'b0;
     tp_merge_valid_t3 <= 1'b0;
+    tp_merge_adopt_t3 <= 1'b0;
+
+    // a read adopted by a prefetch entry, granted by it with the fill
+    if (ms_cam_hit_t2 && ms_cam_adopt_t2 && chance(adopt_percent)) begin
+      int i, core;
+      logic [3:0] read_opc;
+      i = int'(ms_cam_idx_t2);
+      // the tagpipe never merges twice into one entry in consecutive cycles
+      if (i < 32 && e_valid[i] && e_merges[i] < 4 && !e_gnt[i] && e_last_merge_cycle[i] != cycle)
+      begin
+        core = rnd(8);
+        read_opc = chance(50) ? YL2_OPC_READ_SHARED : chance(70) ? YL2_OPC_READ_UNIQUE :
+            YL2_OPC_UPGRADE;
+        tp_merge_valid_t3 <= 1'b1;
+        tp_merge_adopt_t3 <= 1'b1;
+        tp_merge_idx_t3 <= 6'(i);
+        tp_alloc_src_t3 <= 4'(core);
+        tp_alloc_opcode_t3 <= read_opc;
+        e_merges[i]++;
+        e_last_merge_cycle[i] = cycle + 1;
+        e_src[i] = core;
+        e_opc[i] = read_opc;
+        e_gnt[i] = 1'b1;
+        e_gdata[i] = 1'b1;
+        e_gstate[i] = YL2_STATE_E;
+        adoptions++;
+        return;
+      end
+    end
 
     // merge into a waiting entry
     if (ms_cam_hit_t2 && ms_cam_mergeable_t2 && !ms_cam_victim_t2 && chance(merge_percent)) begin
@@ -641,8 +684,12 @@ module tb_miss;
     case (kind)
       0: begin
         pick = rnd(100);
-        opc = pick < 45 ? YL2_OPC_READ_SHARED : pick < 70 ? YL2_OPC_READ_UNIQUE : pick < 80 ? YL2_OPC_UPGRADE :
-              pick < 90 ? YL2_OPC_WRITE_UNCACHED : YL2_OPC_ATOMIC;
+        opc = pick < 40 ? YL2_OPC_READ_SHARED : pick < 60 ? YL2_OPC_READ_UNIQUE : pick < 70 ? YL2_OPC_UPGRADE :
+              pick < 78 ? YL2_OPC_WRITE_UNCACHED : pick < 86 ? YL2_OPC_ATOMIC : YL2_OPC_PREFETCH;
+        if (opc == YL2_OPC_PREFETCH) begin
+          gnt = 1'b0;
+          gdata = 1'b0;
+        end
         if (opc == YL2_OPC_WRITE_UNCACHED || opc == YL2_OPC_ATOMIC) begin
           gnt = 1'b0;
           gdata = 1'b0;
@@ -1485,8 +1532,10 @@ module tb_miss;
 
   int prev_busy;
 
+  bit directed;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !directed) begin
       cycle++;
       for (int k = 7; k > 0; k--) block_hist[k] = block_hist[k-1];
       block_hist[0] = sn_block_src;
@@ -1532,6 +1581,180 @@ module tb_miss;
     end
   end
 
+  // Clean and invalidate with snoops through the maintenance entry. Every core is sent
+  // SnoopInvalidate, the owner's data goes to the reserved writeback entry, which is released
+  // once every response is in, and the completion invalidates the way. No memory read and no
+  // grant are made.
+  task automatic run_maintenance();
+    logic [41:0] line;
+    int set, way, wb_idx, owner;
+    int snoops, responses_due, wb_beats, releases, completions, reads, grants;
+    bit retired, completion_done;
+    logic [255:0] owner_data[2];
+    int response_at[8];
+    bit response_sent[8];
+    int cmp_done_at;
+    int delivered;
+
+    directed = 1'b1;
+    delivered = 0;
+    line = line_of(12, 123457);
+    set = 12;
+    way = 7;
+    wb_idx = 2;
+    owner = 5;
+    for (int b = 0; b < 2; b++) owner_data[b] = pattern(line, b, 4242);
+    snoops = 0;
+    wb_beats = 0;
+    releases = 0;
+    completions = 0;
+    reads = 0;
+    grants = 0;
+    retired = 1'b0;
+    completion_done = 1'b0;
+    cmp_done_at = -1;
+    for (int c = 0; c < 8; c++) begin
+      response_at[c] = -1;
+      response_sent[c] = 1'b0;
+    end
+    tp_cmp_ready <= 1'b1;
+    dt_ms_ready <= 1'b1;
+    tp_gntn_ready <= 1'b1;
+    mm_rd_ready <= 1'b1;
+
+    @(posedge clk);
+    tp_alloc_valid_t3 <= 1'b1;
+    tp_alloc_kind_t3 <= 2'd3;
+    tp_alloc_line_t3 <= line;
+    tp_alloc_set_t3 <= SW'(set);
+    tp_alloc_way_t3 <= 4'(way);
+    tp_alloc_src_t3 <= 4'd0;
+    tp_alloc_opcode_t3 <= YL2_OPC_MAINT;
+    tp_alloc_gnt_state_t3 <= YL2_STATE_I;
+    tp_alloc_gnt_data_t3 <= 1'b0;
+    tp_alloc_gnt_t3 <= 1'b0;
+    tp_alloc_credit_t3 <= 1'b0;
+    tp_alloc_dir_t3 <= dir_word(1'b1, 8'h21, 1'b0, 0, 1);
+    tp_alloc_snp_targets_t3 <= 8'hff;
+    tp_alloc_snp_opcode_t3 <= YL2_SNP_INVALIDATE;
+    tp_alloc_victim_t3 <= 1'b0;
+    tp_alloc_wb_t3 <= 1'b1;
+    tp_alloc_wb_idx_t3 <= 4'(wb_idx);
+    @(negedge clk);
+    if (ms_alloc_idx != YL2_MSHR_MAINT)
+      fail($sformatf("maintenance allocation took entry %0d", ms_alloc_idx));
+    @(posedge clk);
+    tp_alloc_valid_t3 <= 1'b0;
+    @(negedge clk);
+    if (ms_maint_free || ms_free_count != 6'd32)
+      fail($sformatf("maintenance entry free %0d, %0d miss entries free", ms_maint_free,
+                     ms_free_count));
+
+    for (int t = 0; t < 400 && !retired; t++) begin
+      @(posedge clk);
+      cycle++;
+      if (xb_srsp_valid && xb_srsp_last) delivered++;
+      xb_snp_credit <= '0;
+      xb_srsp_valid <= 1'b0;
+      tp_cmp_done_valid <= 1'b0;
+      dt_sdata_free <= 1'b0;
+
+      if (ms_rd_valid) reads++;
+      if (ms_gntd_take || ms_dreq_valid || ms_gntn_valid || ms_fill_valid) grants++;
+      if (sn_sdata_valid && sn_sdata_forward) grants++;
+
+      if (bk_snp_valid) begin
+        snoops++;
+        if (bk_snp_targets != 8'hff || bk_snp_hdr[41:0] != line ||
+            bk_snp_hdr[42] != YL2_SNP_INVALIDATE)
+          fail($sformatf("snoop targets %h line %h opcode %0d", bk_snp_targets, bk_snp_hdr[41:0],
+                         bk_snp_hdr[42]));
+        for (int c = 0; c < 8; c++) if (bk_snp_targets[c]) response_at[c] = t + 2 + rnd(6) + c;
+      end
+
+      // responses queued beat by beat, the owner with two beats of data
+      for (int c = 0; c < 8; c++) begin
+        if (response_at[c] >= 0 && !response_sent[c] && t >= response_at[c]) begin
+          logic [46:0] h;
+          h = '0;
+          h[41:0] = line;
+          h[46:44] = 3'(c);
+          h[43] = (c == owner);
+          if (c == owner) begin
+            srsp_hdr_q.push_back(h);
+            srsp_data_q.push_back(owner_data[0]);
+            srsp_last_q.push_back(1'b0);
+            srsp_hdr_q.push_back(h);
+            srsp_data_q.push_back(owner_data[1]);
+            srsp_last_q.push_back(1'b1);
+          end else begin
+            srsp_hdr_q.push_back(h);
+            srsp_data_q.push_back('0);
+            srsp_last_q.push_back(1'b1);
+          end
+          xb_snp_credit[c] <= 1'b1;
+          response_sent[c] = 1'b1;
+        end
+      end
+      if (srsp_hdr_q.size() > 0) begin
+        xb_srsp_valid <= 1'b1;
+        xb_srsp_hdr <= srsp_hdr_q.pop_front();
+        xb_srsp_data <= srsp_data_q.pop_front();
+        xb_srsp_last <= srsp_last_q.pop_front();
+        xb_srsp_poison <= 1'b0;
+      end
+
+      if (sn_wb_valid) begin
+        if (int'(sn_wb_idx) != wb_idx || sn_wb_data != owner_data[sn_wb_beat] || sn_wb_poison)
+          fail($sformatf("snoop data beat %0d to writeback entry %0d", sn_wb_beat, sn_wb_idx));
+        wb_beats++;
+      end
+      if (sn_sdata_valid) fail("maintenance snoop data written to the data array");
+
+      if (ms_wb_release_valid) begin
+        releases++;
+        if (int'(ms_wb_release_idx) != wb_idx)
+          fail($sformatf("release of writeback entry %0d", ms_wb_release_idx));
+        if (delivered != 8) fail($sformatf("release after %0d of 8 responses", delivered));
+        if (wb_beats != 2) fail("release before the owner data reached the writeback entry");
+      end
+
+      if (ms_cmp_valid && tp_cmp_ready) begin
+        completions++;
+        if (!ms_cmp_tag_we || ms_cmp_tag_valid || ms_cmp_dir != 15'd0 ||
+            int'(ms_cmp_set) != set || int'(ms_cmp_way) != way)
+          fail($sformatf("completion tag we %0d valid %0d dir %h set %0d way %0d", ms_cmp_tag_we,
+                         ms_cmp_tag_valid, ms_cmp_dir, ms_cmp_set, ms_cmp_way));
+        if (delivered != 8) fail($sformatf("completion after %0d of 8 responses", delivered));
+        cmp_done_at = t + 3;
+      end
+      if (t == cmp_done_at) begin
+        tp_cmp_done_valid <= 1'b1;
+        tp_cmp_done_idx <= YL2_MSHR_MAINT;
+        completion_done = 1'b1;
+      end
+
+      if (ms_retire_valid) begin
+        if (ms_retire_idx != YL2_MSHR_MAINT || int'(ms_retire_set) != set)
+          fail($sformatf("retirement of entry %0d set %0d", ms_retire_idx, ms_retire_set));
+        if (!completion_done) fail("maintenance entry retires before its completion is written");
+        retired = 1'b1;
+      end
+    end
+
+    @(negedge clk);
+    if (!retired) fail("maintenance entry never retired");
+    if (!ms_maint_free) fail("maintenance entry still busy after retirement");
+    if (snoops != 1) fail($sformatf("%0d snoop messages", snoops));
+    if (wb_beats != 2 || releases != 1 || completions != 1)
+      fail($sformatf("%0d writeback beats, %0d releases, %0d completions", wb_beats, releases,
+                     completions));
+    if (reads != 0 || grants != 0)
+      fail($sformatf("%0d memory reads and %0d grant actions", reads, grants));
+    if (errors == 0) $display("PASS %s seed=%0d", test, seed);
+    else $display("FAIL %s seed=%0d errors=%0d", test, seed, errors);
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -1553,6 +1776,7 @@ module tb_miss;
     credit_return_percent = 30;
     t4_percent = 15;
     merge_percent = 10;
+    adopt_percent = 60;
     kind_weights = '{50, 15, 35};
     dest_hold = '0;
     allocate_on = 1'b0;
@@ -1609,6 +1833,7 @@ module tb_miss;
     tp_alloc_wb_t3 = 0;
     tp_alloc_wb_idx_t3 = '0;
     tp_merge_valid_t3 = 0;
+    tp_merge_adopt_t3 = 0;
     tp_merge_idx_t3 = '0;
     tp_cmp_ready = 0;
     tp_cmp_done_valid = 0;
@@ -1648,6 +1873,10 @@ module tb_miss;
       end
     join_none
     wait_cycles(5);
+    if (test == "maintenance") begin
+      run_maintenance();
+      $finish;
+    end
     allocate_on = 1'b1;
     if (test == "credit_wait") begin
       wait_cycles(3000);
@@ -1694,6 +1923,8 @@ module tb_miss;
         cov_sdata_forward, cov_wb_beats, cov_releases, cov_max_reserved, cov_block);
     $display("  dirty victims held only in S: %0d released, %0d not released",
              shared_dirty_released, shared_dirty_kept);
+    $display("  reads adopted by prefetch entries: %0d", adoptions);
+    if (adoptions == 0) fail("no read was adopted by a prefetch entry");
     if (cov_sdata_forward == 0 || cov_wb_beats == 0 || cov_releases == 0 || cov_block == 0)
       fail("a snoop path was never exercised");
     if (errors == 0) $display("PASS %s seed=%0d", test, seed);
