@@ -9,15 +9,13 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/fabric/*" -match "*"
 // the synchronizer's last flop is meant to drive the asynchronous resets
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/yl2_rst_sync.v" -match "*"
 
-// the prefetchers and the I/O port unit are not yet in the design
-lint_off -rule UNUSEDPARAM -file "*rtl/yl2_top.v" -match "*'PREF_EN'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/yl2_top.v" -match "*'IOP_EN'*"
+// the register map ignores the protection type of an access
+lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'apb_pprot'*"
+
+// with IOP_EN = 0 the slave answers every transaction with DECERR, so addresses, data and the
+// idle I/O lane of the crossbar are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'s_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'io_*"
 
-// the DECERR and APB error responders ignore addresses and data
-lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'s_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'apb_*"
-
-// occupancy and error events feed the prefetchers and the register unit, not yet in the design
+// with PREF_EN = 0 no prefetcher reads the miss entry occupancy of the banks
 lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'bk_mshr_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/yl2_top.v" -match "*'bk_err_*"

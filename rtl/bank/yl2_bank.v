@@ -139,6 +139,7 @@ module yl2_bank #(
   wire [ YL2_MSHR_W-1:0] ms_cam_idx_t2;
   wire                   ms_cam_victim_t2;
   wire                   ms_cam_mergeable_t2;
+  wire                   ms_cam_adopt_t2;
   wire [   YL2_WAYS-1:0] ms_set_ways_t2;
   wire [ YL2_MSHR_W-1:0] ms_free_count;
   wire                   ms_maint_free;
@@ -164,6 +165,7 @@ module yl2_bank #(
   wire [ YL2_MSHR_W-1:0] ms_alloc_idx;
   wire                   tp_merge_valid_t3;
   wire [ YL2_MSHR_W-1:0] tp_merge_idx_t3;
+  wire                   tp_merge_adopt_t3;
   wire                   ms_retire_valid;
   wire [ YL2_MSHR_W-1:0] ms_retire_idx;
   wire [         SW-1:0] ms_retire_set;
@@ -400,6 +402,7 @@ module yl2_bank #(
       .ms_cam_idx_t2          (ms_cam_idx_t2),
       .ms_cam_victim_t2       (ms_cam_victim_t2),
       .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
+      .ms_cam_adopt_t2        (ms_cam_adopt_t2),
       .ms_set_ways_t2         (ms_set_ways_t2),
       .ms_free_count          (ms_free_count),
       .ms_maint_free          (ms_maint_free),
@@ -425,6 +428,7 @@ module yl2_bank #(
       .ms_alloc_idx           (ms_alloc_idx),
       .tp_merge_valid_t3      (tp_merge_valid_t3),
       .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_merge_adopt_t3      (tp_merge_adopt_t3),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
       .ms_retire_set          (ms_retire_set),
@@ -485,6 +489,7 @@ module yl2_bank #(
       .ms_cam_idx_t2          (ms_cam_idx_t2),
       .ms_cam_victim_t2       (ms_cam_victim_t2),
       .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
+      .ms_cam_adopt_t2        (ms_cam_adopt_t2),
       .ms_set_ways_t2         (ms_set_ways_t2),
       .ms_free_count          (ms_free_count),
       .ms_maint_free          (ms_maint_free),
@@ -510,6 +515,7 @@ module yl2_bank #(
       .ms_alloc_idx           (ms_alloc_idx),
       .tp_merge_valid_t3      (tp_merge_valid_t3),
       .tp_merge_idx_t3        (tp_merge_idx_t3),
+      .tp_merge_adopt_t3      (tp_merge_adopt_t3),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
       .ms_retire_set          (ms_retire_set),
@@ -782,26 +788,29 @@ module yl2_bank #(
   );
 
   // error log events, fatal tag and state errors first
-  // Two units reporting in one cycle are rare (an error needs an array read
-  // in each), so the later ones wait in single holding registers. Only the
-  // log can lose an event, because the counters take bk_event.
-  localparam [3:0] ERR_DATA_UNCORR = 4'd1;
-  localparam [3:0] ERR_TAG_FATAL = 4'd3;
-
+  // A data or memory error waits in its unit's hold register while the tagpipe
+  // sends. One that finds the register full sets the unit's lost flag, and the
+  // flags go out as one lost event after both registers have drained, so the
+  // log still sees a later error and sets its overflow bit.
   reg        dt_hold_valid_q;
   reg [47:0] dt_hold_addr_q;
   reg [ 3:0] dt_hold_way_q;
   reg        dt_hold_beat_q;
   reg [ 7:0] dt_hold_syndrome_q;
+  reg        dt_lost_q;
   reg        mm_hold_valid_q;
   reg [ 3:0] mm_hold_kind_q;
   reg [47:0] mm_hold_addr_q;
+  reg        mm_lost_q;
 
   wire [47:0] dt_err_addr = {dt_err_line, dt_err_beat, 5'b00000};
-  wire tp_log = tp_err_valid && (tp_err_kind == ERR_TAG_FATAL);
+  wire tp_log = tp_err_valid && (tp_err_kind == YL2_ERR_FATAL);
   wire dt_log = dt_err_valid && dt_err_uncorrectable;
   wire dt_hold_sent = !tp_log;
   wire mm_hold_sent = !tp_log && !dt_hold_valid_q;
+  wire lost_sent = !tp_log && !dt_hold_valid_q && !mm_hold_valid_q;
+  wire dt_hold_take = dt_log && (!dt_hold_valid_q || dt_hold_sent);
+  wire mm_hold_take = mm_err_valid && (!mm_hold_valid_q || mm_hold_sent);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -816,9 +825,11 @@ module yl2_bank #(
       dt_hold_way_q      <= 4'd0;
       dt_hold_beat_q     <= 1'b0;
       dt_hold_syndrome_q <= 8'd0;
+      dt_lost_q          <= 1'b0;
       mm_hold_valid_q    <= 1'b0;
       mm_hold_kind_q     <= 4'd0;
       mm_hold_addr_q     <= 48'd0;
+      mm_lost_q          <= 1'b0;
     end else begin
       bk_err_valid <= 1'b0;
 
@@ -831,7 +842,7 @@ module yl2_bank #(
         bk_err_beat     <= 1'b0;
       end else if (dt_hold_valid_q) begin
         bk_err_valid    <= 1'b1;
-        bk_err_kind     <= ERR_DATA_UNCORR;
+        bk_err_kind     <= YL2_ERR_DATA_UNCORR;
         bk_err_addr     <= dt_hold_addr_q;
         bk_err_way      <= dt_hold_way_q;
         bk_err_syndrome <= dt_hold_syndrome_q;
@@ -843,11 +854,18 @@ module yl2_bank #(
         bk_err_way      <= 4'd0;
         bk_err_syndrome <= 8'd0;
         bk_err_beat     <= 1'b0;
+      end else if (dt_lost_q || mm_lost_q) begin
+        bk_err_valid    <= 1'b1;
+        bk_err_kind     <= YL2_ERR_LOST;
+        bk_err_addr     <= 48'd0;
+        bk_err_way      <= 4'd0;
+        bk_err_syndrome <= 8'd0;
+        bk_err_beat     <= 1'b0;
       end
 
-      // a held event is kept and a newer one of its unit is dropped
+      // data hold
       if (dt_hold_sent) dt_hold_valid_q <= 1'b0;
-      if (dt_log && (!dt_hold_valid_q || dt_hold_sent)) begin
+      if (dt_hold_take) begin
         dt_hold_valid_q    <= 1'b1;
         dt_hold_addr_q     <= dt_err_addr;
         dt_hold_way_q      <= dt_err_way;
@@ -855,12 +873,22 @@ module yl2_bank #(
         dt_hold_syndrome_q <= {1'b0, dt_err_syndrome};
       end
 
+      // memory response hold
       if (mm_hold_sent) mm_hold_valid_q <= 1'b0;
-      if (mm_err_valid && (!mm_hold_valid_q || mm_hold_sent)) begin
+      if (mm_hold_take) begin
         mm_hold_valid_q <= 1'b1;
         mm_hold_kind_q  <= mm_err_kind;
         mm_hold_addr_q  <= mm_err_addr;
       end
+
+      // A flag is only set while its hold is full, which keeps lost_sent low
+      // in that cycle, so a loss is never cleared unsent.
+      if (lost_sent) begin
+        dt_lost_q <= 1'b0;
+        mm_lost_q <= 1'b0;
+      end
+      if (dt_log && !dt_hold_take) dt_lost_q <= 1'b1;
+      if (mm_err_valid && !mm_hold_take) mm_lost_q <= 1'b1;
     end
   end
 

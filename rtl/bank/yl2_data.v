@@ -570,12 +570,22 @@ module yl2_data #(
       lane_data_q;
   assign dt_gntd_poison = lane_array_q ? sub_lane_poison[lane_sub_q] : lane_poison_q;
 
+  // queued requests retired this cycle, per sub-bank
+  reg [RQ_DEPTH-1:0] rq_retired[0:SUBS-1];
+  always @(*) begin : retired_requests
+    integer k;
+    integer j;
+    for (k = 0; k < SUBS; k = k + 1) begin
+      for (j = 0; j < RQ_DEPTH; j = j + 1) begin
+        rq_retired[k][j] = sub_rq_pop[k] && (sub_rq_pop_idx[k*RQ_W+:RQ_W] == j[RQ_W-1:0]);
+      end
+    end
+  end
+
   // line buffer control
   always @(posedge clk or negedge rst_n) begin : line_control
     integer s;
     integer e;
-    integer k;
-    integer j;
     if (!rst_n) begin
       lb_valid <= {LB_LINES{1'b0}};
       lb_write <= {LB_LINES{1'b0}};
@@ -602,13 +612,7 @@ module yl2_data #(
       lb_written <= lb_written | lb_done_now;
       for (s = 0; s < LB_BEATS; s = s + 1) begin
         lb_dep_lb[s] <= lb_dep_lb[s] & ~lb_done_now;
-        for (k = 0; k < SUBS; k = k + 1) begin
-          if (sub_rq_pop[k] && (lb_set[s/2][1:0] == k[1:0])) begin
-            for (j = 0; j < RQ_DEPTH; j = j + 1) begin
-              if (sub_rq_pop_idx[k*RQ_W+:RQ_W] == j[RQ_W-1:0]) lb_dep_rq[s][j] <= 1'b0;
-            end
-          end
-        end
+        lb_dep_rq[s] <= lb_dep_rq[s] & ~rq_retired[lb_set[s/2][1:0]];
       end
 
       // forwarding progress

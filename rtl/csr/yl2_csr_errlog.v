@@ -32,15 +32,12 @@ module yl2_csr_errlog #(
   localparam SET_LSB = YL2_OFFSET_W + YL2_BANK_W;
   localparam SET_FIELD_W = 9;
   localparam [SET_FIELD_W-1:0] SET_MASK = (1 << SW) - 1;
-  localparam KIND_W = 4;
+  localparam KIND_W = YL2_ERR_KIND_W;
   localparam SYNDROME_W = 8;
-  localparam [KIND_W-1:0] KIND_DATA = 4'd1;
-  localparam [KIND_W-1:0] KIND_FATAL = 4'd3;
-  localparam [KIND_W-1:0] KIND_WRITE_RESPONSE = 4'd4;
-  localparam [KIND_W-1:0] KIND_READ_RESPONSE = 4'd5;
 
   // stage 1: bank events, corrected kinds dropped
   reg  [           YL2_BANKS-1:0] event_valid_q;
+  reg  [           YL2_BANKS-1:0] event_lost_q;
   reg  [    YL2_BANKS*KIND_W-1:0] event_kind_q;
   reg  [YL2_BANKS*YL2_ADDR_W-1:0] event_addr_q;
   reg  [ YL2_BANKS*YL2_WAY_W-1:0] event_way_q;
@@ -52,15 +49,17 @@ module yl2_csr_errlog #(
   wire [           YL2_BANKS-1:0] is_fatal;
   wire [           YL2_BANKS-1:0] is_read_response;
   wire [           YL2_BANKS-1:0] is_write_response;
+  wire [           YL2_BANKS-1:0] is_lost;
 
   genvar b;
   generate
     for (b = 0; b < YL2_BANKS; b = b + 1) begin : gen_kind
       wire [KIND_W-1:0] kind = bk_err_kind[b*KIND_W+:KIND_W];
-      assign is_data[b] = kind == KIND_DATA;
-      assign is_fatal[b] = kind == KIND_FATAL;
-      assign is_read_response[b] = kind == KIND_READ_RESPONSE;
-      assign is_write_response[b] = kind == KIND_WRITE_RESPONSE;
+      assign is_data[b] = kind == YL2_ERR_DATA_UNCORR;
+      assign is_fatal[b] = kind == YL2_ERR_FATAL;
+      assign is_read_response[b] = kind == YL2_ERR_READ_RESP;
+      assign is_write_response[b] = kind == YL2_ERR_WRITE_RESP;
+      assign is_lost[b] = bk_err_valid[b] && (kind == YL2_ERR_LOST);
       assign loggable[b] = bk_err_valid[b] &&
           (is_data[b] || is_fatal[b] || is_read_response[b] || is_write_response[b]);
     end
@@ -69,6 +68,7 @@ module yl2_csr_errlog #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid_q    <= {YL2_BANKS{1'b0}};
+      event_lost_q     <= {YL2_BANKS{1'b0}};
       event_kind_q     <= {(YL2_BANKS * KIND_W) {1'b0}};
       event_addr_q     <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
       event_way_q      <= {(YL2_BANKS * YL2_WAY_W) {1'b0}};
@@ -76,6 +76,7 @@ module yl2_csr_errlog #(
       event_beat_q     <= {YL2_BANKS{1'b0}};
     end else begin
       event_valid_q    <= loggable;
+      event_lost_q     <= is_lost;
       event_kind_q     <= bk_err_kind;
       event_addr_q     <= bk_err_addr;
       event_way_q      <= bk_err_way;
@@ -97,6 +98,10 @@ module yl2_csr_errlog #(
   wire any_event = |event_valid_q;
   wire several_events = (event_valid_q & (event_valid_q - 4'd1)) != 4'd0;
   wire log_open = !log_valid || clear;
+
+  // A lost event stands for an error that came after one the bank has already
+  // sent, so it only counts as overflow while that one is still in the log.
+  wire lost_overflow = (|event_lost_q) && !log_open;
 
   // a clear in the cycle of a new error empties the log first, so that error is kept
   always @(posedge clk or negedge rst_n) begin
@@ -129,7 +134,7 @@ module yl2_csr_errlog #(
         log_beat     <= event_beat_q[first_bank];
         log_syndrome <= event_syndrome_q[first_bank*SYNDROME_W+:SYNDROME_W];
         log_addr     <= event_addr_q[first_bank*YL2_ADDR_W+:YL2_ADDR_W];
-      end else if (any_event) begin
+      end else if (any_event || lost_overflow) begin
         log_overflow <= 1'b1;
       end
     end
@@ -144,10 +149,10 @@ module yl2_csr_errlog #(
   generate
     for (b = 0; b < YL2_BANKS; b = b + 1) begin : gen_hit
       wire [KIND_W-1:0] kind = event_kind_q[b*KIND_W+:KIND_W];
-      assign staged_data[b]           = event_valid_q[b] && kind == KIND_DATA;
-      assign staged_fatal[b]          = event_valid_q[b] && kind == KIND_FATAL;
-      assign staged_read_response[b]  = event_valid_q[b] && kind == KIND_READ_RESPONSE;
-      assign staged_write_response[b] = event_valid_q[b] && kind == KIND_WRITE_RESPONSE;
+      assign staged_data[b]           = event_valid_q[b] && kind == YL2_ERR_DATA_UNCORR;
+      assign staged_fatal[b]          = event_valid_q[b] && kind == YL2_ERR_FATAL;
+      assign staged_read_response[b]  = event_valid_q[b] && kind == YL2_ERR_READ_RESP;
+      assign staged_write_response[b] = event_valid_q[b] && kind == YL2_ERR_WRITE_RESP;
     end
   endgenerate
 
@@ -155,7 +160,7 @@ module yl2_csr_errlog #(
   assign hit_fatal          = |staged_fatal;
   assign hit_read_response  = |staged_read_response;
   assign hit_write_response = |staged_write_response;
-  assign hit_overflow       = any_event && (!log_open || several_events);
+  assign hit_overflow       = (any_event && (!log_open || several_events)) || lost_overflow;
 
   assign log_set            = log_addr[SET_LSB+:SET_FIELD_W] & SET_MASK;
 

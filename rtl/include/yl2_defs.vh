@@ -143,6 +143,16 @@ localparam YL2_EVT_STATE_UNCORR = 12;
 localparam YL2_EVT_DATA_CORR = 13;
 localparam YL2_EVT_DATA_UNCORR = 14;
 
+// error event kinds on bk_err_kind
+localparam YL2_ERR_KIND_W = 4;
+localparam [3:0] YL2_ERR_DATA_CORR = 4'd0;
+localparam [3:0] YL2_ERR_DATA_UNCORR = 4'd1;
+localparam [3:0] YL2_ERR_DIR_CORR = 4'd2;
+localparam [3:0] YL2_ERR_FATAL = 4'd3;
+localparam [3:0] YL2_ERR_WRITE_RESP = 4'd4;
+localparam [3:0] YL2_ERR_READ_RESP = 4'd5;
+localparam [3:0] YL2_ERR_LOST = 4'd6;
+
 // prefetcher
 localparam YL2_PF_ENTRIES = 8;
 localparam YL2_PF_DEGREE_W = 4;

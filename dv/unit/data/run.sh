@@ -61,7 +61,7 @@ for config in default sets512 noamo; do
   fi
   case $config in
     default)
-      for test in order random ecc poison atomic fullrate; do
+      for test in order random ecc poison scrub atomic fullrate; do
         run default "$test" 1
       done
       run default random 7

@@ -14,7 +14,7 @@ module tb_data;
   logic rst_n;
 
   logic tp_dreq_valid_t4;
-  logic [1:0] tp_dreq_op_t4;
+  logic [2:0] tp_dreq_op_t4;
   logic [SW-1:0] tp_dreq_set_t4;
   logic [3:0] tp_dreq_way_t4;
   logic [511:0] tp_dreq_data_t4;
@@ -75,7 +75,7 @@ module tb_data;
       .clk(clk),
       .rst_n(rst_n),
       .tp_dreq_valid_t4(tp_dreq_valid_t4),
-      .tp_dreq_op_t4({1'b0, tp_dreq_op_t4}),
+      .tp_dreq_op_t4(tp_dreq_op_t4),
       .tp_dreq_line_t4(42'({tp_dreq_set_t4, 2'b00})),
       .tp_dreq_set_t4(tp_dreq_set_t4),
       .tp_dreq_way_t4(tp_dreq_way_t4),
@@ -509,7 +509,7 @@ module tb_data;
 
   task automatic drive_t4(t4_t r);
     tp_dreq_valid_t4 = 1;
-    tp_dreq_op_t4 = 2'(r.op);
+    tp_dreq_op_t4 = 3'(r.op);
     tp_dreq_set_t4 = SW'(r.set);
     tp_dreq_way_t4 = 4'(r.way);
     tp_dreq_data_t4 = r.data;
@@ -584,7 +584,7 @@ module tb_data;
     line_t line;
     line.born = cycle;
     last_request[key0/2] = cycle;
-    if (traffic && tp_dreq_op_t4 == 2'd1 && delayed_fills.size() < 2 && $urandom_range(
+    if (traffic && tp_dreq_op_t4 == 3'd1 && delayed_fills.size() < 2 && $urandom_range(
             99
         ) < 15) begin
       delayed_t follow;
@@ -596,18 +596,18 @@ module tb_data;
       delayed_fills.push_back(follow);
     end
     case (tp_dreq_op_t4)
-      2'd0: begin
+      3'd0: begin
         expect_line(line, key0, key1);
         exp_gnt[hdr] = line;
         issue_cycle[hdr] = cycle;
       end
-      2'd1: begin
+      3'd1: begin
         expect_line(line, key0, key1);
         if (wb_busy[tp_dreq_wb_idx_t4]) fail("victim read on a busy writeback index");
         exp_wb[int'(tp_dreq_wb_idx_t4)] = line;
         wb_busy[tp_dreq_wb_idx_t4] = 1;
       end
-      2'd2: begin
+      3'd2: begin
         for (int b = 0; b < 2; b++) begin
           logic [ 31:0] mask = tp_dreq_mask_t4[b*32+:32];
           logic [255:0] data = tp_dreq_data_t4[b*256+:256];
@@ -621,6 +621,10 @@ module tb_data;
             model_write(key0 + b, old, old_poison | tp_dreq_poison_t4[b]);
           end
         end
+      end
+      3'd4: begin
+        // a scrub sends nothing, and an uncorrectable beat stays poisoned in the array
+        expect_line(line, key0, key1);
       end
       default: begin
         int ab = int'(tp_dreq_amo_offset_t4[5]);
@@ -1228,6 +1232,35 @@ module tb_data;
     check_array();
   endtask
 
+  // patrol scrub of injected beats, alone and between random traffic
+  task automatic test_scrub();
+    p_hot = 20;
+    p_target = 0;
+    for (int round = 0; round < 6; round++) begin
+      inject(16, 50);
+      foreach (inject_keys[i]) begin
+        int key = inject_keys[i];
+        issue(4, key / 32, (key / 2) % 16);
+        if ($urandom_range(3) == 0) issue(4, $urandom_range(SETS - 1), $urandom_range(15));
+        if ($urandom_range(3) == 0) idle($urandom_range(4));
+      end
+      drain();
+      check_array();
+
+      inject(12, 50);
+      p_target = 40;
+      set_traffic(40, 10, 20, 10);
+      foreach (inject_keys[i]) begin
+        int key = inject_keys[i];
+        issue(4, key / 32, (key / 2) % 16);
+        idle($urandom_range(6));
+      end
+      drain();
+      check_array();
+      p_target = 0;
+    end
+  endtask
+
   task automatic test_poison();
     // poisoned full write, partial writes into it, then a full write that clears it
     issue(2, 13, 0, '1, 2'b11);
@@ -1478,6 +1511,7 @@ module tb_data;
       "order": test_order();
       "ecc": test_ecc();
       "poison": test_poison();
+      "scrub": test_scrub();
       "atomic": test_atomic();
       "fullrate": test_fullrate();
       default: fail($sformatf("unknown test %s", test));
