@@ -21,6 +21,7 @@ rtl/fabric/yl2_pref.v
 rtl/fabric/yl2_iop_decerr.v
 rtl/iop/yl2_iop_beat.v
 rtl/iop/yl2_iop_check.v
+rtl/iop/yl2_iop_table.v
 rtl/iop/yl2_iop_rd.v
 rtl/iop/yl2_iop_wr.v
 rtl/iop/yl2_iop_issue.v

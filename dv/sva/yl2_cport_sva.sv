@@ -33,7 +33,6 @@ module yl2_cport_sva (
     input logic         pf_req_valid,
     input logic [ 47:0] pf_req_addr,
     input logic         cp_pf_ready,
-    input logic         pf_hold_q,
     input logic         req_first_q,
     input logic [  3:0] req_avail,
     input logic         cp_evict_valid,
@@ -165,16 +164,16 @@ module yl2_cport_sva (
   assert property (cp_train_valid |-> cp_train_addr == core_req_addr);
   prefetch_taken_when_idle :
   assert property (cp_pf_ready |-> pf_req_valid && init_done && !demand_valid && req_first_q &&
-      !pf_hold_q && req_avail[pf_req_addr[7:6]]);
+      req_avail[pf_req_addr[7:6]] && xb_req_ready);
   prefetch_fields :
   assert property (lane_prefetch |-> cp_req_last && cp_req_hdr[5:0] == 6'd0 &&
-      cp_req_bank == cp_req_hdr[7:6]);
-  prefetch_from_taken :
-  assert property (lane_prefetch |-> pf_hold_q || cp_pf_ready);
-  prefetch_held_on_lane :
-  assert property (pf_hold_q |-> lane_prefetch);
-  demand_not_behind_new_prefetch :
-  assert property (demand_valid && !pf_hold_q |-> !lane_prefetch);
+      cp_req_bank == cp_req_hdr[7:6] && cp_req_hdr[47:6] == pf_req_addr[47:6]);
+  prefetch_only_offered :
+  assert property (lane_prefetch |-> pf_req_valid && req_avail[cp_req_bank]);
+  prefetch_taken_on_transfer :
+  assert property (lane_prefetch && xb_req_ready |-> cp_pf_ready);
+  demand_not_behind_prefetch :
+  assert property (demand_valid |-> !lane_prefetch);
   no_prefetch_grant :
   assert property (core_gnt_valid |-> core_gnt_opcode != OPC_PREFETCH);
 

@@ -101,6 +101,10 @@ module yl2_iop_sva (
   grant_plain_matched :
   assert property (gn_valid |-> done_valid || fail_valid);
 
+  // every beat of a write line request writes at least one byte
+  write_mask_set :
+  assert property (io_req_valid && io_req_hdr[51:48] == 4'd6 |-> io_req_mask != 32'd0);
+
   // per-ID queues of burst lengths, so R and B follow AXI order within an ID
   logic [7:0] read_len[IDS][PER_ID];
   logic [$clog2(PER_ID):0] read_put[IDS];

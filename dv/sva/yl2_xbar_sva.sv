@@ -43,6 +43,7 @@ module yl2_xbar_sva (
   localparam int CORES = 8;
   localparam int BANKS = 4;
   localparam int HDR_W = 62;
+  localparam logic [3:0] OPC_PREFETCH = 4'd8;
   localparam int GNT_HDR_W = 53;
   localparam int DEST_LSB = 49;
 
@@ -55,6 +56,7 @@ module yl2_xbar_sva (
   logic [SRCS-1:0] req_wait_q;
   logic [2*SRCS-1:0] req_bank_q;
   logic [SRCS*HDR_W-1:0] req_hdr_q;
+  logic [SRCS-1:0] req_prefetch_q;
   logic [CORES-1:0] evict_wait_q;
   logic [SRCS*BANKS-1:0] req_credit_q;
   logic [CORES*BANKS-1:0] evict_credit_q;
@@ -85,16 +87,18 @@ module yl2_xbar_sva (
   always_ff @(posedge clk) begin
     req_bank_q <= src_req_bank;
     req_hdr_q  <= src_req_hdr;
+    for (int s = 0; s < SRCS; s++) req_prefetch_q[s] <= src_req_hdr[s*HDR_W+48+:4] == OPC_PREFETCH;
   end
 
   // request side, per source
   for (genvar s = 0; s < SRCS; s++) begin : gen_src
     req_ready_needs_valid :
     assert property (src_req_ready[s] |-> src_req_valid[s]);
+    // a prefetch that waits may be withdrawn, every other request is held
     req_valid_held :
-    assert property (req_wait_q[s] |-> src_req_valid[s]);
+    assert property (req_wait_q[s] && !req_prefetch_q[s] |-> src_req_valid[s]);
     req_fields_held :
-    assert property (req_wait_q[s] |->
+    assert property (req_wait_q[s] && !req_prefetch_q[s] |->
         src_req_bank[2*s+:2] == req_bank_q[2*s+:2] && src_req_hdr[s*HDR_W+:HDR_W] == req_hdr_q[s*HDR_W+:HDR_W]);
   end
 

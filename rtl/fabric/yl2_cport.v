@@ -218,30 +218,16 @@ module yl2_cport #(
   wire req_credit_ok = !req_first_q || (req_is_evict ? evict_avail[req_bank] : req_avail[req_bank]);
   wire req_transfer = core_req_valid && core_req_ready;
 
-  // prefetch on the request lane, started only while no demand request waits
-  reg pf_hold_q;
-  reg [YL2_LINE_W-1:0] pf_hold_line_q;
+  // prefetch on the request lane, offered only while no demand request waits
   wire demand_waiting = core_req_valid && !req_is_evict;
   wire [YL2_BANK_W-1:0] pf_bank = pf_req_addr[YL2_OFFSET_W+:YL2_BANK_W];
-  wire pf_start = init_done && pf_req_valid && !pf_hold_q && req_first_q && !demand_waiting &&
-      req_avail[pf_bank];
-  wire pf_on_lane = pf_start || pf_hold_q;
-  wire [YL2_LINE_W-1:0] pf_line = pf_hold_q ? pf_hold_line_q : pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
+  wire [YL2_LINE_W-1:0] pf_line = pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
 
-  assign cp_pf_ready = pf_start;
+  // A prefetch the crossbar does not take at once is withdrawn, so a demand request arriving
+  // next never waits behind it. The crossbar allows this for prefetches only.
+  wire pf_on_lane = init_done && pf_req_valid && req_first_q && !demand_waiting && req_avail[pf_bank];
 
-  // a prefetch not taken at once stays on the lane, because a lane request may not be withdrawn
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_hold_q <= 1'b0;
-    end else begin
-      pf_hold_q <= pf_on_lane && !xb_req_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pf_start) pf_hold_line_q <= pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
-  end
+  assign cp_pf_ready = pf_on_lane && xb_req_ready;
 
   assign cp_req_valid = pf_on_lane ||
       (init_done && core_req_valid && !req_is_evict && req_credit_ok);
@@ -346,7 +332,7 @@ module yl2_cport #(
 
       // credits held for the bank
       assign req_take[b] = (req_transfer && req_first_q && !req_is_evict && (req_bank == BANK_ID)) ||
-          (pf_start && (pf_bank == BANK_ID));
+          (cp_pf_ready && (pf_bank == BANK_ID));
       assign evict_take[b] = req_transfer && req_first_q && req_is_evict && (req_bank == BANK_ID);
 
       yl2_credit #(

@@ -82,49 +82,43 @@ module yl2_iop_rd (
   input [SLOT_W-1:0] fail_slot;
 
   // transaction table, entered at the tail, split, then drained by R at the head
-  reg [TXN_W:0] tail_q;
+  wire [TXN_W:0] tail;
   reg [TXN_W:0] split_q;
   reg [TXN_W:0] head_q;
-  reg [ID_W-1:0] txn_id_q[0:TXNS-1];
-  reg [YL2_ADDR_W-1:0] txn_addr_q[0:TXNS-1];
-  reg [LEN_W-1:0] txn_len_q[0:TXNS-1];
-  reg [2:0] txn_size_q[0:TXNS-1];
-  reg [1:0] txn_burst_q[0:TXNS-1];
-  reg [TXNS-1:0] txn_illegal_q;
+  wire [TXNS*ID_W-1:0] txn_id;
+  wire [TXNS*YL2_ADDR_W-1:0] txn_addr;
+  wire [TXNS*LEN_W-1:0] txn_len;
+  wire [TXNS*3-1:0] txn_size;
+  wire [TXNS*2-1:0] txn_burst;
+  wire [TXNS-1:0] txn_illegal;
 
-  wire table_full = (tail_q[TXN_W] != head_q[TXN_W]) && (tail_q[TXN_W-1:0] == head_q[TXN_W-1:0]);
-  wire ar_transfer = s_axi_arvalid && s_axi_arready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ar_transfer;
   wire ar_illegal;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s_axi_arready = init_done && !table_full;
-
-  yl2_iop_check u_ar_check (
-      .addr   (s_axi_araddr[11:0]),
-      .size   (s_axi_arsize),
-      .burst  (s_axi_arburst),
-      .len    (s_axi_arlen),
-      .illegal(ar_illegal)
+  yl2_iop_table u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .ax_id         (s_axi_arid),
+      .ax_addr       (s_axi_araddr),
+      .ax_len        (s_axi_arlen),
+      .ax_size       (s_axi_arsize),
+      .ax_burst      (s_axi_arburst),
+      .ax_valid      (s_axi_arvalid),
+      .ax_ready      (s_axi_arready),
+      .head          (head_q),
+      .tail          (tail),
+      .accept        (ar_transfer),
+      .accept_illegal(ar_illegal),
+      .txn_id        (txn_id),
+      .txn_addr      (txn_addr),
+      .txn_len       (txn_len),
+      .txn_size      (txn_size),
+      .txn_burst     (txn_burst),
+      .txn_illegal   (txn_illegal)
   );
-
-  always @(posedge clk) begin
-    if (ar_transfer) begin
-      txn_id_q[tail_q[TXN_W-1:0]]    <= s_axi_arid;
-      txn_addr_q[tail_q[TXN_W-1:0]]  <= s_axi_araddr;
-      txn_len_q[tail_q[TXN_W-1:0]]   <= s_axi_arlen;
-      txn_size_q[tail_q[TXN_W-1:0]]  <= s_axi_arsize;
-      txn_burst_q[tail_q[TXN_W-1:0]] <= s_axi_arburst;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_q        <= {TXN_W + 1{1'b0}};
-      txn_illegal_q <= {TXNS{1'b0}};
-    end else if (ar_transfer) begin
-      tail_q                           <= tail_q + TXN_ONE;
-      txn_illegal_q[tail_q[TXN_W-1:0]] <= ar_illegal;
-    end
-  end
 
   // reorder slots, one line each, allocated by the splitter and freed by R
   reg [SLOT_W:0] slot_tail_q;
@@ -142,12 +136,13 @@ module yl2_iop_rd (
   reg [11:0] split_addr_q;
   reg [LEN_W-1:0] split_left_q;
   reg split_start_q;
-  wire split_has = split_q != tail_q;
-  wire [YL2_ADDR_W-1:0] split_base = txn_addr_q[split_index];
+  wire split_has = split_q != tail;
+  wire [YL2_ADDR_W-1:0] split_base = txn_addr[split_index*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] split_len = txn_len[split_index*LEN_W+:LEN_W];
   wire [11:0] split_addr = split_mid_q ? split_addr_q : split_base[11:0];
-  wire [LEN_W-1:0] split_left = split_mid_q ? split_left_q : txn_len_q[split_index];
+  wire [LEN_W-1:0] split_left = split_mid_q ? split_left_q : split_len;
   wire split_start = split_mid_q ? split_start_q : 1'b1;
-  wire split_illegal = txn_illegal_q[split_index];
+  wire split_illegal = txn_illegal[split_index];
   wire [11:0] split_next;
   wire [31:0] split_lanes;
   wire split_last = split_left == {LEN_W{1'b0}};
@@ -159,9 +154,9 @@ module yl2_iop_rd (
 
   yl2_iop_beat u_split_beat (
       .addr     (split_addr),
-      .size     (txn_size_q[split_index]),
-      .burst    (txn_burst_q[split_index]),
-      .len      (txn_len_q[split_index]),
+      .size     (txn_size[split_index*3+:3]),
+      .burst    (txn_burst[split_index*2+:2]),
+      .len      (split_len),
       .next_addr(split_next),
       .lanes    (split_lanes)
   );
@@ -244,11 +239,12 @@ module yl2_iop_rd (
   wire [1:0] out_count;
 
   // R starts a transaction once the splitter has begun it, so its entry is never freed early
-  wire r_has = (head_q != split_q) || (split_mid_q && (head_q != tail_q));
-  wire [YL2_ADDR_W-1:0] r_base = txn_addr_q[head_index];
+  wire r_has = (head_q != split_q) || (split_mid_q && (head_q != tail));
+  wire [YL2_ADDR_W-1:0] r_base = txn_addr[head_index*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] r_len = txn_len[head_index*LEN_W+:LEN_W];
   wire [11:0] r_addr = r_mid_q ? r_addr_q : r_base[11:0];
-  wire [LEN_W-1:0] r_left = r_mid_q ? r_left_q : txn_len_q[head_index];
-  wire r_illegal = txn_illegal_q[head_index];
+  wire [LEN_W-1:0] r_left = r_mid_q ? r_left_q : r_len;
+  wire r_illegal = txn_illegal[head_index];
   wire [11:0] r_next;
   wire [31:0] r_lanes;
   wire r_last = r_left == {LEN_W{1'b0}};
@@ -267,9 +263,9 @@ module yl2_iop_rd (
 
   yl2_iop_beat u_r_beat (
       .addr     (r_addr),
-      .size     (txn_size_q[head_index]),
-      .burst    (txn_burst_q[head_index]),
-      .len      (txn_len_q[head_index]),
+      .size     (txn_size[head_index*3+:3]),
+      .burst    (txn_burst[head_index*2+:2]),
+      .len      (r_len),
       .next_addr(r_next),
       .lanes    (r_lanes)
   );
@@ -298,7 +294,7 @@ module yl2_iop_rd (
           r_addr_q <= r_next;
           r_left_q <= r_left - LEN_ONE;
         end
-        pend_id_q    <= txn_id_q[head_index];
+        pend_id_q    <= txn_id[head_index*ID_W+:ID_W];
         pend_last_q  <= r_last;
         pend_error_q <= r_illegal || r_beat_poison || slot_error_q[head_slot];
         pend_zero_q  <= r_illegal || slot_error_q[head_slot];

@@ -78,42 +78,43 @@ module yl2_iop_wr (
   input [TXN_W-1:0] done_txn;
   input done_error;
 
-  // transaction table, entered at the tail, walked by W, answered by B at the head
-  reg [TXN_W:0] tail_q;
+  // transaction table, entered at the tail, walked by W, freed in order at the head
+  wire [TXN_W:0] tail;
   reg [TXN_W:0] walk_q;
   reg [TXN_W:0] head_q;
-  reg [ID_W-1:0] txn_id_q[0:TXNS-1];
-  reg [YL2_ADDR_W-1:0] txn_addr_q[0:TXNS-1];
-  reg [LEN_W-1:0] txn_len_q[0:TXNS-1];
-  reg [2:0] txn_size_q[0:TXNS-1];
-  reg [1:0] txn_burst_q[0:TXNS-1];
-  reg [TXNS-1:0] txn_illegal_q;
+  wire [TXNS*ID_W-1:0] txn_id;
+  wire [TXNS*YL2_ADDR_W-1:0] txn_addr;
+  wire [TXNS*LEN_W-1:0] txn_len;
+  wire [TXNS*3-1:0] txn_size;
+  wire [TXNS*2-1:0] txn_burst;
+  wire [TXNS-1:0] txn_illegal;
   reg [TXNS-1:0] txn_error_q;
   reg [COUNT_W-1:0] txn_pending_q[0:TXNS-1];
-
-  wire table_full = (tail_q[TXN_W] != head_q[TXN_W]) && (tail_q[TXN_W-1:0] == head_q[TXN_W-1:0]);
-  wire aw_transfer = s_axi_awvalid && s_axi_awready;
+  wire aw_transfer;
   wire aw_illegal;
 
-  assign s_axi_awready = init_done && !table_full;
-
-  yl2_iop_check u_aw_check (
-      .addr   (s_axi_awaddr[11:0]),
-      .size   (s_axi_awsize),
-      .burst  (s_axi_awburst),
-      .len    (s_axi_awlen),
-      .illegal(aw_illegal)
+  yl2_iop_table u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .ax_id         (s_axi_awid),
+      .ax_addr       (s_axi_awaddr),
+      .ax_len        (s_axi_awlen),
+      .ax_size       (s_axi_awsize),
+      .ax_burst      (s_axi_awburst),
+      .ax_valid      (s_axi_awvalid),
+      .ax_ready      (s_axi_awready),
+      .head          (head_q),
+      .tail          (tail),
+      .accept        (aw_transfer),
+      .accept_illegal(aw_illegal),
+      .txn_id        (txn_id),
+      .txn_addr      (txn_addr),
+      .txn_len       (txn_len),
+      .txn_size      (txn_size),
+      .txn_burst     (txn_burst),
+      .txn_illegal   (txn_illegal)
   );
-
-  always @(posedge clk) begin
-    if (aw_transfer) begin
-      txn_id_q[tail_q[TXN_W-1:0]]    <= s_axi_awid;
-      txn_addr_q[tail_q[TXN_W-1:0]]  <= s_axi_awaddr;
-      txn_len_q[tail_q[TXN_W-1:0]]   <= s_axi_awlen;
-      txn_size_q[tail_q[TXN_W-1:0]]  <= s_axi_awsize;
-      txn_burst_q[tail_q[TXN_W-1:0]] <= s_axi_awburst;
-    end
-  end
 
   // W walker, one beat a cycle
   wire [TXN_W-1:0] walk_index = walk_q[TXN_W-1:0];
@@ -122,28 +123,32 @@ module yl2_iop_wr (
   reg [LEN_W-1:0] w_left_q;
   reg [YL2_LINE_DATA_W-1:0] stage_data_q;
   reg [YL2_LINE_STRB_W-1:0] stage_mask_q;
-  wire w_has = walk_q != tail_q;
-  wire [YL2_ADDR_W-1:0] w_base = txn_addr_q[walk_index];
+  wire w_has = walk_q != tail;
+  wire [YL2_ADDR_W-1:0] w_base = txn_addr[walk_index*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] w_len = txn_len[walk_index*LEN_W+:LEN_W];
   wire [11:0] w_addr = w_mid_q ? w_addr_q : w_base[11:0];
-  wire [LEN_W-1:0] w_left = w_mid_q ? w_left_q : txn_len_q[walk_index];
-  wire w_illegal = txn_illegal_q[walk_index];
+  wire [LEN_W-1:0] w_left = w_mid_q ? w_left_q : w_len;
+  wire w_illegal = txn_illegal[walk_index];
   wire [11:0] w_next;
   wire [31:0] w_lanes;
   wire w_last = w_left == {LEN_W{1'b0}};
   wire w_end = w_last || (w_next[11:6] != w_addr[11:6]);
-  wire w_push_needed = w_end && !w_illegal;
+  wire w_run_end = w_end && !w_illegal;
+  wire w_push_needed;
   wire wq_in_ready;
 
-  assign s_axi_wready = w_has && (!w_push_needed || wq_in_ready);
+  // the last beat of a run waits for queue room even when it turns out empty, so wready
+  // never depends on wstrb
+  assign s_axi_wready = w_has && (!w_run_end || wq_in_ready);
 
   wire w_transfer = s_axi_wvalid && s_axi_wready;
   wire w_push = w_transfer && w_push_needed;
 
   yl2_iop_beat u_w_beat (
       .addr     (w_addr),
-      .size     (txn_size_q[walk_index]),
-      .burst    (txn_burst_q[walk_index]),
-      .len      (txn_len_q[walk_index]),
+      .size     (txn_size[walk_index*3+:3]),
+      .burst    (txn_burst[walk_index*2+:2]),
+      .len      (w_len),
       .next_addr(w_next),
       .lanes    (w_lanes)
   );
@@ -153,6 +158,10 @@ module yl2_iop_wr (
   wire [YL2_LINE_STRB_W-1:0] beat_mask = w_addr[5] ? {w_strobe, {YL2_STRB_W{1'b0}}} :
       {{YL2_STRB_W{1'b0}}, w_strobe};
   wire [YL2_LINE_STRB_W-1:0] merged_mask = stage_mask_q | beat_mask;
+
+  // a run that writes no byte sends no line request
+  assign w_push_needed = w_run_end && (|merged_mask);
+
   reg [YL2_LINE_DATA_W-1:0] merged_data;
   integer k;
   always @(*) begin
@@ -204,58 +213,94 @@ module yl2_iop_wr (
       .count    (wq_count)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_q <= {TXN_W + 1{1'b0}};
-    end else if (aw_transfer) begin
-      tail_q <= tail_q + TXN_ONE;
-    end
-  end
+  // lines not yet granted, walk and response state of each transaction
+  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
+  reg [TXNS-1:0] txn_open_q;
+  reg [TXNS-1:0] txn_walked_q;
+  wire [TXNS-1:0] txn_eligible;
+  reg [TXN_W-1:0] b_pick;
+  reg b_found;
+  wire b_load = b_found && (!s_axi_bvalid || s_axi_bready);
 
-  // line requests not yet granted, per transaction
   genvar t;
+  genvar u;
   generate
     for (t = 0; t < TXNS; t = t + 1) begin : gen_txn
       localparam [TXN_W-1:0] TXN_ID = t;
 
-      wire open_here = aw_transfer && (tail_q[TXN_W-1:0] == TXN_ID);
+      wire open_here = aw_transfer && (tail[TXN_W-1:0] == TXN_ID);
       wire push_here = w_push && (walk_index == TXN_ID);
       wire done_here = done_valid && (done_txn == TXN_ID);
+      wire walked_here = w_transfer && w_last && (walk_index == TXN_ID);
+      wire answer_here = b_load && (b_pick == TXN_ID);
+      wire [TXN_W-1:0] age = TXN_ID - head_index;
+      wire [TXNS-1:0] older_same_id;
+
+      // an older open write of the same ID answers first
+      for (u = 0; u < TXNS; u = u + 1) begin : gen_older
+        localparam [TXN_W-1:0] OTHER_ID = u;
+        wire [TXN_W-1:0] other_age = OTHER_ID - head_index;
+
+        assign older_same_id[u] = (u != t) && txn_open_q[u] &&
+            (txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W]) && (other_age < age);
+      end
+
+      assign txn_eligible[t] = txn_open_q[t] && txn_walked_q[t] &&
+          (txn_pending_q[t] == {COUNT_W{1'b0}}) && !(|older_same_id);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          txn_illegal_q[t] <= 1'b0;
           txn_error_q[t]   <= 1'b0;
           txn_pending_q[t] <= {COUNT_W{1'b0}};
+          txn_open_q[t]    <= 1'b0;
+          txn_walked_q[t]  <= 1'b0;
         end else if (open_here) begin
-          txn_illegal_q[t] <= aw_illegal;
           txn_error_q[t]   <= aw_illegal;
           txn_pending_q[t] <= {COUNT_W{1'b0}};
+          txn_open_q[t]    <= 1'b1;
+          txn_walked_q[t]  <= 1'b0;
         end else begin
           if (push_here && !done_here) txn_pending_q[t] <= txn_pending_q[t] + COUNT_ONE;
           if (done_here && !push_here) txn_pending_q[t] <= txn_pending_q[t] - COUNT_ONE;
           if (done_here && done_error) txn_error_q[t] <= 1'b1;
+          if (walked_here) txn_walked_q[t] <= 1'b1;
+          if (answer_here) txn_open_q[t] <= 1'b0;
         end
       end
     end
   endgenerate
 
-  // write response once every line of the burst has been granted
-  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
-  wire b_ready_txn = (head_q != walk_q) && (txn_pending_q[head_index] == {COUNT_W{1'b0}});
-  wire b_load = b_ready_txn && (!s_axi_bvalid || s_axi_bready);
+  // oldest transaction ready to answer
+  integer n;
+  always @(*) begin
+    b_found = 1'b0;
+    b_pick  = head_index;
+    for (n = TXNS - 1; n >= 0; n = n - 1) begin
+      if (txn_eligible[head_index+n[TXN_W-1:0]]) begin
+        b_found = 1'b1;
+        b_pick  = head_index + n[TXN_W-1:0];
+      end
+    end
+  end
+
+  // the head frees entries in order, once answered
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= {TXN_W + 1{1'b0}};
+    end else if ((head_q != walk_q) && !txn_open_q[head_index]) begin
+      head_q <= head_q + TXN_ONE;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q       <= {TXN_W + 1{1'b0}};
       s_axi_bvalid <= 1'b0;
       s_axi_bid    <= {ID_W{1'b0}};
       s_axi_bresp  <= RESP_OKAY;
     end else if (b_load) begin
-      head_q       <= head_q + TXN_ONE;
       s_axi_bvalid <= 1'b1;
-      s_axi_bid    <= txn_id_q[head_index];
-      s_axi_bresp  <= txn_error_q[head_index] ? RESP_SLVERR : RESP_OKAY;
+      s_axi_bid    <= txn_id[b_pick*ID_W+:ID_W];
+      s_axi_bresp  <= txn_error_q[b_pick] ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axi_bready) begin
       s_axi_bvalid <= 1'b0;
     end

@@ -51,7 +51,56 @@ tests=(
   "io 1 0"
 )
 
+iop_sources=(
+  rtl/lib/yl2_fifo.v
+  rtl/lib/yl2_rr_arb.v
+  rtl/lib/yl2_credit.v
+  rtl/lib/yl2_ram_1r1w.v
+  rtl/iop/yl2_iop_beat.v
+  rtl/iop/yl2_iop_check.v
+  rtl/iop/yl2_iop_table.v
+  rtl/iop/yl2_iop_rd.v
+  rtl/iop/yl2_iop_wr.v
+  rtl/iop/yl2_iop_issue.v
+  rtl/iop/yl2_iop_gnt.v
+  rtl/iop/yl2_iop.v
+  dv/unit/fabric/tb_iop.sv
+  dv/sva/yl2_fifo_sva.sv
+  dv/sva/yl2_credit_sva.sv
+  dv/sva/yl2_rr_arb_sva.sv
+  dv/sva/yl2_iop_sva.sv
+)
+
+# the I/O port alone, against a bank model and a byte reference
+verilator --binary --assert --timing --x-initial unique \
+  --top-module tb_iop +incdir+rtl/include \
+  --Mdir "$out/iop_obj" -o tb_iop --build-jobs 2 -CFLAGS -O1 \
+  "${iop_sources[@]}" > "$out/iop_build.log" 2>&1 || {
+  tail -30 "$out/iop_build.log"
+  echo "FAIL iop build"
+  exit 1
+}
+
+iop_tests=(
+  "directed 1"
+  "random 1"
+  "random 2"
+)
+
 failed=0
+for entry in "${iop_tests[@]}"; do
+  read -r name seed <<<"$entry"
+  log="$out/iop_${name}_${seed}.log"
+  if "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +test="$name" +seed="$seed" > "$log" 2>&1 &&
+    grep -q "^PASS iop $name seed $seed" "$log"; then
+    echo "PASS iop $name seed $seed"
+  else
+    echo "FAIL iop $name seed $seed (see $log)"
+    failed=1
+  fi
+done
+
 for entry in "${tests[@]}"; do
   read -r name seed cycles <<<"$entry"
   log="$out/${name}_${seed}.log"
