@@ -265,6 +265,12 @@ Outcomes of T3
    * - non-allocating miss
      - ReadUncached misses
      - miss entry allocated, memory read, grant forwarded from the fill
+   * - adoption
+     - a ReadShared, ReadUnique or Upgrade finds the line held by the entry of
+       a prefetch that has no requester yet and has received no fill beat
+     - the entry takes the request as its requester and grants it E with data
+       from the fill. The request leaves its input slot and both its credits
+       are returned, as for an allocating miss
    * - merge
      - the line's entry is an allocating miss waiting for memory, with fewer
        than four merged requests
@@ -281,7 +287,11 @@ Outcomes of T3
 A prefetch whose line is present or held by an entry (or by the lookup in T4)
 is dropped without a snoop. Otherwise it is an allocating miss that sends no
 grant, and its fill leaves the line with no sharer. Like a request it parks
-when no entry, way or writeback entry is free.
+when no entry, way or writeback entry is free. The first read that meets the
+prefetch's entry before its fill is adopted, so a demand stream that runs
+into its own prefetches does not hold its input slots for a whole memory
+round trip. Later reads of the line merge as usual, which keeps the order of
+arrival.
 
 Parked and merged requests are replayed in the order of their arrival at the
 bank. A request whose wake event (the retirement of its entry, of any entry or of an
@@ -383,7 +393,10 @@ Miss entries
 
 Each bank has 32 entries for misses and hit transactions and one maintenance
 entry. No two entries hold one line, counting victim lines. Memory reads use
-the entry index as the AXI ID. Fill beats are written to the data array (for
+the entry index as the AXI ID. A miss without a back-invalidation loads its
+read into the request register from the allocation itself, and ``yl2_mem``
+passes a read through its empty read queue, so the AR handshake can come two
+cycles after T3. Fill beats are written to the data array (for
 allocating misses) and forwarded to the grant lane in the same cycle when the
 entry holds a grant credit. An allocating miss tries to take the credit when
 its first fill beat arrives. Without one, the grant is read from the array
@@ -391,10 +404,18 @@ once a credit is free. An entry retires when its grant has been issued and its
 completion write has reached the array, and it then wakes the requests parked
 on it.
 
+The completion of an allocating miss is chosen in the cycle in which its last
+fill beat goes to ``yl2_data`` and is offered to the write queue in the next,
+because the completion word does not depend on the data. In an unloaded bank
+the completion write is in the array four cycles after the last R beat, and
+the entry retires in the cycle after that.
+
 Retirement bound: once the memory has returned the last beat of a fill, an
-entry retires within 24 cycles plus the time that its destination holds the
-grant credits. The completion write's part of it, at most 25 cycles in the
-write queue, is asserted by the mshr checker.
+entry retires within 24 cycles, not counting the cycles in which it waits for
+a fill buffer credit, a grant credit, the data array or the dataless grant
+lane, space in the completion write queue, or its completion in the queue.
+The queue wait is at most 25 cycles and is asserted by the mshr checker, and
+the 24 cycles are checked by the miss entry testbench.
 
 The maintenance entry is allocated with ``tp_alloc_gnt_state_t3`` S for a
 clean, which keeps the tag and applies the snoop responses to the directory
@@ -458,10 +479,13 @@ transaction at a time: every walker moves one AXI beat per cycle, and up to
 
    * - module
      - role
+   * - ``yl2_iop_table``
+     - transaction ring and illegal burst check at the address handshake, one
+       for reads and one for writes
    * - ``yl2_iop_rd``
-     - read transaction table, splitter, reorder storage, R walker
+     - splitter, reorder storage, R walker
    * - ``yl2_iop_wr``
-     - write transaction table, W walker and line gathering, B
+     - W walker and line gathering, B
    * - ``yl2_iop_issue``
      - lines in flight, same-line hold, request credits, request lane
    * - ``yl2_iop_gnt``
@@ -469,7 +493,7 @@ transaction at a time: every walker moves one AXI beat per cycle, and up to
    * - ``yl2_iop_beat``
      - next beat address and byte lanes of INCR, WRAP and FIXED bursts
    * - ``yl2_iop_check``
-     - illegal burst check at the address handshake
+     - illegal burst check
 
 A read burst is walked twice with the same ``yl2_iop_beat`` logic, once to send
 its line requests and once to return its beats, so the two walks agree on where
@@ -508,15 +532,17 @@ Writes
 ~~~~~~
 
 The write table holds eight transactions with a tail (AW handshake), a walk
-pointer (W) and a head (B). ``wready`` is high while the walk pointer has a
-transaction and, on the last beat of a run, while the two-entry queue
-towards ``yl2_iop_issue`` has room. Each beat's strobes, limited to the lanes
-of the transfer, are merged into a 64-byte gathering register with its byte
-mask, later beats overwriting earlier ones (as FIXED bursts need). The last
-beat of a run pushes the merged line and mask and increments the
-transaction's count of lines not yet granted. A grant decrements it. B is
-loaded for the head transaction once the walk has passed it and its count is
-zero, and is held in the output flops until ``bready``.
+pointer (W) and a head, which frees answered entries in order. ``wready`` is
+high while the walk pointer has a transaction and, on the last beat of a run
+that writes any byte, while the two-entry queue towards ``yl2_iop_issue`` has
+room. Each beat's strobes, limited to the lanes of the transfer, are merged
+into a 64-byte gathering register with its byte mask, later beats overwriting
+earlier ones (as FIXED bursts need). The last beat of a run pushes the merged
+line and mask, unless the mask is empty, and increments the transaction's
+count of lines not yet granted. A grant decrements it. A transaction can be
+answered once the walk has passed it, its count is zero and no older open
+transaction has its ID. The oldest such transaction is loaded into the B
+output flops, which hold it until ``bready``.
 
 Request lane
 ~~~~~~~~~~~~
@@ -728,13 +754,14 @@ which can therefore fall without a transfer when the bank fills up. While
 buffer and the queue are emptied. Trainings already past P0 still update the
 table, so its state stays consistent.
 
-The cport takes a prefetch (``cp_pf_ready``) only in a cycle in which it holds
-a request credit of the line's bank, no demand request is valid on the request
-lane and no two-beat message is half sent. It takes the credit in that cycle
-and drives the prefetch on the request lane with zero data, mask and poison.
-Because a lane request may not be withdrawn, a prefetch that the crossbar does
-not accept at once is held in the cport until it is, and a demand request
-arriving meanwhile waits for that one transfer. The bank returns the credit on
+The cport offers the head prefetch on the request lane, with zero data, mask
+and poison, in every cycle in which it holds a request credit of the line's
+bank, no demand request is valid on the request lane and no two-beat message
+is half sent. It takes the prefetch (``cp_pf_ready``) and the credit only in
+the cycle in which the crossbar accepts it. A prefetch that is not accepted
+is withdrawn when a demand request arrives, so a demand request never waits
+behind a prefetch. The crossbar holds every other lane request to the rule
+that valid stays high until the transfer. The bank returns the credit on
 ``bk_req_credit`` when the lookup frees the input slot. A prefetch is never
 granted. The grant merge and the acknowledge window of the cport act only on
 grants that arrive, so they expect nothing for a prefetch.
@@ -938,6 +965,11 @@ Tagpipe and mshr
      - 1
      - the matching entry is an allocating miss waiting for memory with fewer
        than four merged requests
+   * - ``ms_cam_adopt_t2``
+     - ms to tp
+     - 1
+     - the matching entry is mergeable, belongs to a prefetch with no
+       requester and has no fill beat past the fill stage
    * - ``ms_set_ways_t2``
      - ms to tp
      - 16
@@ -1001,6 +1033,11 @@ Tagpipe and mshr
      - tp to ms
      - 1, 6
      - a request merged into the entry
+   * - ``tp_merge_adopt_t3``
+     - tp to ms
+     - 1
+     - the merge is an adoption: the entry takes ``tp_alloc_src_t3`` and
+       ``tp_alloc_opcode_t3`` as its requester
    * - ``ms_retire_valid``, ``ms_retire_idx``, ``ms_retire_set``
      - ms to tp
      - 1, 6, SW

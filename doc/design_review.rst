@@ -5,7 +5,9 @@ The microarchitecture was reviewed before design work for faults that can be
 shown with a concrete case: operations that meet on one line or resource, full
 queues, errors, resets and the budgets. A second review covered the fixes. The
 table lists every failing case, its severity, what was changed and what covers
-it. A test marked planned is not yet written or not yet passing.
+it. Every test named passes on the configurations of the test list unless it
+is marked as a known issue, which is listed with its reason among the known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +24,9 @@ it. A test marked planned is not yet written or not yet passing.
      - Allocations in T3 and T4 and every row write not yet readable (T4 and
        the completion write queue) are bypassed into younger lookups. A younger
        lookup of a line that an older one is acting on merges or parks.
-     - ``yl2_pipe`` model run, ``back_to_back``, planned: formal proof that no
-       two entries hold one line
+     - ``yl2_pipe`` model run, ``back_to_back``, ``same_set_same_cycle``
+       and ``victim_line_behind`` (known issues, not yet rerun since a
+       testbench fix)
    * - A T4 write and a completion write need the single state write port in
        the same cycle. Either a sharer bit is lost or the completion starves,
        and completions taking lookup slots would need 1.275 lookups per cycle.
@@ -32,8 +35,8 @@ it. A test marked planned is not yet written or not yet passing.
        drains in cycles without a T4 write. T0 holds lookups while it is full,
        an entry stays in the CAM until its write is in the array, and writes
        that change nothing are dropped.
-     - ``yl2_pipe`` model run, planned: ``perf_stream``, planned: formal
-       retirement bound
+     - ``yl2_pipe`` model run, ``completion_starvation``, ``perf_stream``
+       (known issue, R busy below target)
    * - A snoop overtakes the grant it must follow through the shared crossbar
        output, so two cores can write one line. The shared output also caps the
        hit lane near 0.85 of a beat per cycle.
@@ -42,8 +45,8 @@ it. A test marked planned is not yet written or not yet passing.
        which merges them afterwards. A snoop leaves the bank only after the
        grants issued earlier to its targets, and the cport holds a snoop to a
        line with a grant of S or E that is not yet acknowledged.
-     - ``yl2_msg`` model run, ``grant_snoop``, planned:
-       ``perf_hit_bandwidth``
+     - ``yl2_msg`` model run, ``grant_snoop``, ``ack_window_two_grants``,
+       ``window_buffered_grants``, ``perf_hit_bandwidth``
    * - A fill overwrites its victim before the victim is out, when every
        writeback entry waits for B or when an L1 answers the back-invalidation
        late with dirty data.
@@ -54,14 +57,15 @@ it. A test marked planned is not yet written or not yet passing.
        their data goes to the writeback entry. A non-allocating read takes its
        grant credit before the memory read.
      - ``yl2_msg`` model run, ``writeback_full``, ``victim_upgrade``,
-       ``grant_backpressure``
+       ``grant_backpressure``, ``fill_subbank_pressure``
    * - A request parked for a missing grant credit on a bank that only serves
        hits is never replayed.
      - high
      - Grant credits are taken at T0, so a request without one is not looked
        up. Every parked request records its wake event (one entry, any entry,
        an entry of its set, a writeback entry).
-     - ``yl2_pipe`` model run, ``grant_backpressure``
+     - ``yl2_pipe`` model run, ``grant_backpressure``, ``lost_wake_sweep``
+       (known issue, not yet run in its present form)
    * - An uncorrectable or stuck tag or state error replays a request forever,
        and a flush or scrub started right after reset reads rows the
        initialization walk has not written.
@@ -70,8 +74,8 @@ it. A test marked planned is not yet written or not yet passing.
        as fatal and takes the way out of use, and a line whose state alone is
        lost is invalidated in every L1 and written back poisoned. Maintenance,
        flush and scrub wait for the end of the walk.
-     - ``err_tag_single``, ``err_tag_stuck``, ``reset_first_access``; the
-       lost-state writeback is not yet poisoned (known issue)
+     - ``err_tag_single``, ``err_tag_stuck``, ``reset_first_access``,
+       ``scrub_fatal``
    * - Poison is lost when poisoned fill data is stored into and evicted from
        an L1, and an Atomic on a poisoned word writes good check bits over bad
        data.
@@ -85,14 +89,15 @@ it. A test marked planned is not yet written or not yet passing.
      - medium
      - The tag is 40 - log2(SETS) bits, and the check width and tile count
        follow from it ((41,34) and 11 tiles at 128 sets).
-     - ``random_small`` (SETS=32), planned: lint and ``make pnr`` at 128 sets
+     - ``random_small`` (SETS=32). No run at 128 sets yet.
    * - With one of 32 entries kept for maintenance and about 7 cycles of bank
        overhead on a 60-cycle memory, a bank sustains 0.46 lines per cycle,
        short of one line every two cycles.
      - low
      - Maintenance has its own 33rd entry, the bank overhead budget is 13
        cycles, and the specification states the sustained rate.
-     - planned: ``perf_stream`` with entry occupancy reported
+     - ``perf_stream`` with entry occupancy reported (known issue, R busy
+       58.5% to 59.7% against 85%)
    * - A victim array read that arrives after the L1's snoop data overwrites
        the newer data in the writeback entry.
      - high
@@ -129,4 +134,5 @@ it. A test marked planned is not yet written or not yet passing.
      - medium
      - When no way of the class mask is in service, every in-service way is
        allowed, and the last in-service way of a set is never taken out of use.
-     - planned: ``ecc_way_retire`` (needs the class mask registers)
+     - ``part_classes``, ``part_retire`` (known issue, a miss to a set
+       with every tag word broken takes no line)

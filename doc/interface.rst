@@ -233,6 +233,13 @@ line from memory while a write of that line is outstanding. ``rready`` is
 high whenever the bank is out of reset. The memory may return reads of
 different IDs in any order.
 
+A read ID is used again only after the miss that used it has retired. Once the
+last R beat of a read has been taken, that takes at most 49 cycles (24 cycles
+of the miss's own work and 25 in the completion write queue), plus the time
+its grant waits for a place in the requester's grant buffers and the time its
+fill and completion wait behind other misses for a fill buffer, the data array
+or space in the completion write queue.
+
 I/O port
 ~~~~~~~~
 
@@ -255,13 +262,15 @@ is a non-allocating read (as ReadUncached from source 8). A write request
 carries the bytes the burst writes in that line (as WriteUncached from source
 8). Strobes outside the byte lanes of a transfer are ignored, and where
 beats of one burst write the same byte (as in a FIXED burst) the later beat
-wins. A write request invalidates every L1 copy when it writes the whole line
-and otherwise merges its bytes into the current owner's data. A read beat
+wins. A run of beats in one line whose strobes are all low sends no request.
+A write request invalidates every L1 copy when it writes the whole line and
+otherwise merges its bytes into the current owner's data. A read beat
 returns the addressed bytes in the lanes of the transfer and zero in the other
 lanes. It is OKAY, or SLVERR when the line beat it returns is poisoned or its
 line request was granted with ``error`` set. A write response is sent
 only when every line request of the burst has been granted, so the write is
-visible to every core, and is OKAY.
+visible to every core, and is OKAY. A burst that sends no line request is
+answered once all its beats have been taken.
 
 An INCR burst that crosses a 4 KiB boundary, a WRAP burst whose length is not
 2, 4, 8 or 16 or whose address is not aligned to its size, a burst with a
@@ -283,7 +292,8 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
      - limit
    * - read transactions open (AR accepted, last R beat not yet taken)
      - 8, over all IDs and for any one ID
-   * - write transactions open (AW accepted, B not yet taken)
+   * - write transactions open (from the oldest AW whose B has not been sent
+       to the newest AW accepted)
      - 8, over all IDs and for any one ID
    * - read line requests in flight
      - 16, bounded by the reorder storage of 16 lines
@@ -297,8 +307,10 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
 ``arready`` and ``awready`` are low while eight transactions of their kind are
 open. Read data waits in the reorder storage until every earlier R beat has
 been taken, so R returns whole transactions in the order of their AR
-handshakes and B responses follow the order of the AW handshakes, for every ID.
-A master must still not rely on that order across IDs.
+handshakes, for every ID. A B response is sent once the burst's line requests
+have been granted and every earlier write of the same ID has been answered, so
+a write can be answered ahead of an older write of another ID. A master must
+not rely on the order of R across IDs either.
 
 APB port
 ~~~~~~~~
@@ -837,6 +849,12 @@ and the syndrome of the first failing word. A fatal error logs the address of
 the line (its tag as read, where the tag is intact) and the way. A response
 error logs the line address of the transfer, and its way is zero. Corrected
 errors are counted, not logged.
+
+Each bank passes at most one error a cycle to the log. When the errors of a
+bank come faster, the overflow bit for the later ones can be set some cycles
+after they occurred. An error that occurred shortly before a clear can
+therefore set the overflow bit after the clear, when a newer error has been
+logged by then.
 
 Event counters
 ~~~~~~~~~~~~~~
