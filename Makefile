@@ -58,13 +58,18 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop
+MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport pref
 MUTANT_JOBS ?= 2
+# rows that name a top-level entry, one whole-block build each, outside CI
+MUTANT_TOP_UNITS := top iop csr
 
-.PHONY: mutants
+.PHONY: mutants mutants-top
 
 mutants:
 	bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
+
+mutants-top:
+	bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
 .PHONY: synth
 

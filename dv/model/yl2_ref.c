@@ -16,7 +16,8 @@
 #define BUCKETS 65536
 #define SEARCH_DEPTH 6
 #define GROUP 5
-#define RECENT 16
+#define RECENT 64
+#define OVERWRITES 32
 #define ORDER_DEPTH 6
 #define WINDOW_SLACK 2
 #define NEVER UINT64_MAX
@@ -72,13 +73,24 @@ typedef struct {
 
 // every value a word may hold now, and recent ones with their lifetimes. Writes
 // whose order against each other is still open are kept with the values before them.
+// bytes of a word written at one point of its order
+typedef struct {
+  uint64_t time;
+  uint8_t mask;
+} overwrite_t;
+
 typedef struct {
   version_t history[HISTORY];
   int count;
+  uint64_t dropped_until;
+  int dropped;
   op_t group[GROUP];
   int group_count;
   word_t group_base[CANDIDATES];
   int base_count;
+  overwrite_t overwrites[OVERWRITES];
+  int overwrite_next;
+  int overwrite_count;
 } word_state_t;
 
 // a write after its grant, kept while a read looked up before the grant may still see the line
@@ -86,6 +98,8 @@ typedef struct {
 typedef struct {
   op_t op;
   uint64_t granted;
+  word_t amo_old;
+  int amo_changed;
 } recent_t;
 
 typedef struct line_s {
@@ -96,6 +110,8 @@ typedef struct line_s {
   op_t ops[OPS];
   recent_t recent[RECENT];
   int recent_next;
+  uint64_t recent_lost;
+  int recent_dropped;
 } line_t;
 
 typedef struct {
@@ -208,13 +224,40 @@ static void add_version(word_state_t *state, word_t word) {
       if (state->history[i].removed != NEVER &&
           (oldest < 0 || state->history[i].removed < state->history[oldest].removed))
         oldest = i;
-    if (oldest < 0) return;
+    if (oldest < 0) {
+      fail(-1, 0, 0, (uint64_t)state->count, "reference model has more current values than it keeps");
+      return;
+    }
+    if (!state->dropped || state->history[oldest].removed > state->dropped_until)
+      state->dropped_until = state->history[oldest].removed;
+    state->dropped = 1;
     state->history[oldest] = state->history[--state->count];
   }
   state->history[state->count].word = word;
   state->history[state->count].added = now;
   state->history[state->count].removed = NEVER;
   state->count++;
+}
+
+// a check that needs values the history has dropped cannot decide, so it fails
+static int history_lost(const word_state_t *state, uint64_t from) {
+  return state->dropped && state->dropped_until + WINDOW_SLACK >= from;
+}
+
+// A full record folds its oldest entry into the next one, which takes the older time. The newer
+// write then seems earlier than it was, which can only reject an order, never accept one.
+static void note_overwrite(word_state_t *state, uint8_t mask) {
+  overwrite_t *slot = &state->overwrites[state->overwrite_next];
+  if (!mask) return;
+  if (state->overwrite_count == OVERWRITES) {
+    overwrite_t *next = &state->overwrites[(state->overwrite_next + 1) % OVERWRITES];
+    next->time = slot->time;
+    next->mask |= slot->mask;
+  }
+  slot->time = now;
+  slot->mask = mask;
+  state->overwrite_next = (state->overwrite_next + 1) % OVERWRITES;
+  if (state->overwrite_count < OVERWRITES) state->overwrite_count++;
 }
 
 static void set_current(word_state_t *state, const word_t *values, int count) {
@@ -274,6 +317,12 @@ static uint64_t amo_compute(int operation, int size64, uint64_t old, uint64_t op
 static int op_touches(const op_t *op, int word) {
   if (op->opcode == OPC_WRITE_UNCACHED) return op->mask[word] != 0;
   return op->amo_word == word;
+}
+
+static uint8_t op_mask(const op_t *op, int word) {
+  if (op->opcode == OPC_WRITE_UNCACHED) return op->mask[word];
+  if (op->amo_word != word) return 0;
+  return op->amo_size ? 0xFF : (uint8_t)(0x0F << (4 * op->amo_half));
 }
 
 static word_t op_apply(const op_t *op, int word, word_t in) {
@@ -394,12 +443,22 @@ static void show_word(const line_t *entry, int word) {
            state->group[i].entered, state->group[i].data[word], state->group[i].mask[word]);
   for (int i = 0; i < state->base_count && state->group_count; i++)
     printf("  before the open writes %016" PRIx64 "\n", state->group_base[i].value);
+  for (int i = 0; i < OPS; i++) {
+    const op_t *op = &entry->ops[i];
+    if (!op->used || !op_touches(op, word)) continue;
+    printf("  write in flight %s by core %d issued %" PRIu64 "%s data %016" PRIx64 " mask %02x\n",
+           opcode_names[op->opcode], op->core, op->issued,
+           ((op->absorbed >> word) & 1) ? " (placed)" : "",
+           op->opcode == OPC_ATOMIC ? op->operand : op->data[word], op_mask(op, word));
+  }
 }
 
 // orders with writes granted late, in yl2_ref_io.c
 static int reorder_reachable(line_t *entry, int word, const op_t *self, word_t target,
                              uint8_t bytes, unsigned *found, op_t **ops, int *group_count);
 static int reorder_observed(line_t *entry, int word, word_t seen);
+static int hidden_reachable(line_t *entry, int word, const word_t *bases, int base_count,
+                            word_t target, uint8_t bytes, int absorb);
 
 // the requester became a sharer, so the data is the latest in the line's order
 static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
@@ -414,6 +473,11 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     int base = 0;
     if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base)) {
       if (reorder_observed(entry, word, seen[word])) continue;
+      if (hidden_reachable(entry, word, bases, base_count, seen[word], 0xFF, 1)) {
+        group_clear(state);
+        set_current(state, &seen[word], 1);
+        continue;
+      }
       if (seen[word].poison != bases[0].poison)
         fail(core, word_addr(entry->line, word), (uint64_t)bases[0].poison,
              (uint64_t)seen[word].poison, "%s data poison wrong", what);
@@ -431,12 +495,25 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     for (int i = 0; i < count; i++)
       if ((found >> i) & 1) {
         ops[i]->absorbed |= 1u << word;
+        note_overwrite(state, op_mask(ops[i], word));
         if (state->group_count < GROUP) {
           state->group[state->group_count] = *ops[i];
           state->group[state->group_count++].entered = now;
         }
       }
     set_current(state, &seen[word], 1);
+  }
+
+  // A line write is performed whole, so one placed in some word before this grant is also
+  // inside the other words it touches, where the bytes it writes may already have held its
+  // value and so placed nothing.
+  for (int i = 0; i < OPS; i++) {
+    op_t *op = &entry->ops[i];
+    if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op->absorbed) continue;
+    for (int word = 0; word < WORDS; word++)
+      if (op_touches(op, word) && !((op->absorbed >> word) & 1) &&
+          word_equal(op_apply(op, word, seen[word]), seen[word]))
+        op->absorbed |= 1u << word;
   }
 }
 
@@ -506,6 +583,9 @@ static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, cons
 // writes in flight during the window: pending ones and those granted since it opened
 static int window_flights(line_t *entry, uint64_t from, const op_t *self, flight_t *out) {
   int count = 0;
+  if (entry->recent_dropped && entry->recent_lost >= from)
+    fail(-1, entry->line << 6, from, entry->recent_lost,
+         "reference model dropped a write granted inside a read's window");
   for (int i = 0; i < OPS && count < OPS + RECENT; i++) {
     op_t *op = &entry->ops[i];
     if (!op->used || op == self) continue;
@@ -567,16 +647,30 @@ static int window_matches(line_t *entry, uint64_t from, const op_t *self, const 
   return 0;
 }
 
+// an open I/O write performed before writes that later covered some of its bytes
+static int window_hidden(line_t *entry, int word, uint64_t from, word_t seen) {
+  word_t bases[HISTORY];
+  int base_count = window_values(&entry->words[word], from, bases);
+  return hidden_reachable(entry, word, bases, base_count, seen, 0xFF, 0);
+}
+
 static void observe_window(line_t *entry, int core, uint64_t from, const op_t *self,
                            const word_t *seen, const char *what) {
   unsigned alone = 0;
+  for (int word = 0; word < WORDS; word++)
+    if (history_lost(&entry->words[word], from)) {
+      fail(core, word_addr(entry->line, word), from, entry->words[word].dropped_until,
+           "%s: reference model dropped values inside the read's window", what);
+      return;
+    }
   if (window_matches(entry, from, self, seen, (1u << WORDS) - 1)) return;
 
   // a word no point explains, or the words come from different points
   for (int word = 0; word < WORDS; word++) {
     if (window_matches(entry, from, self, seen, 1u << word)) {
       alone |= 1u << word;
-    } else if (!reorder_reachable(entry, word, self, seen[word], 0xFF, NULL, NULL, NULL)) {
+    } else if (!reorder_reachable(entry, word, self, seen[word], 0xFF, NULL, NULL, NULL) &&
+               !window_hidden(entry, word, from, seen[word])) {
       word_t expected[HISTORY];
       current_values(&entry->words[word], expected);
       fail(core, word_addr(entry->line, word), expected[0].value, seen[word].value,
@@ -586,8 +680,13 @@ static void observe_window(line_t *entry, int core, uint64_t from, const op_t *s
       return;
     }
   }
-  if (alone == (1u << WORDS) - 1)
+  if (alone == (1u << WORDS) - 1) {
     fail(core, entry->line << 6, 0, 0, "%s words from different points of the line's order", what);
+    for (int word = 0; word < WORDS && errors <= MAX_MESSAGES; word++) {
+      printf("  word %d seen %016" PRIx64 " poison %d\n", word, seen[word].value, seen[word].poison);
+      show_word(entry, word);
+    }
+  }
 }
 
 // an L2 write granted: its effect enters every word no observation has placed yet
@@ -595,8 +694,20 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
   op_t write = *granted;
   recent_t *recent = &entry->recent[entry->recent_next];
 
+  if (recent->op.used) {
+    if (!entry->recent_dropped || recent->granted > entry->recent_lost)
+      entry->recent_lost = recent->granted;
+    entry->recent_dropped = 1;
+  }
   recent->op = *granted;
   recent->granted = now;
+  recent->amo_changed = 0;
+  if (granted->opcode == OPC_ATOMIC && old) {
+    recent->amo_old = old[granted->amo_word];
+    recent->amo_changed =
+        !word_equal(op_apply(granted, granted->amo_word, old[granted->amo_word]),
+                    old[granted->amo_word]);
+  }
   entry->recent_next = (entry->recent_next + 1) % RECENT;
 
   // a granted atomic is a write of its result to its own bytes
@@ -618,6 +729,7 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
     int open = 0;
 
     if (!op_touches(&write, word) || ((write.absorbed >> word) & 1)) continue;
+    note_overwrite(state, op_mask(&write, word));
     count = current_values(state, current);
 
     // a write may come before open writes that were granted after it was issued
@@ -632,8 +744,75 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
     state->group[state->group_count++].entered = now;
     for (int b = 0; b < state->base_count; b++)
       group_orders(state, word, state->group_base[b], 0, next, &next_count);
+
+    // values the group cannot rebuild (an I/O write hidden by later writes) take this one last
+    if (open)
+      for (int i = 0; i < count && next_count < CANDIDATES; i++) {
+        word_t value = op_apply(&write, word, current[i]);
+        int present = 0;
+        for (int j = 0; j < next_count; j++) present |= word_equal(next[j], value);
+        if (!present) next[next_count++] = value;
+      }
     set_current(state, next, next_count);
   }
+}
+
+// Two Atomics that overlap in time, change the same bytes and return the same old value were both
+// placed on that value, so one update is lost. The plain write of a granted Atomic's result hides
+// this, so it is checked on the returned values.
+static uint64_t byte_lanes(uint8_t bytes) {
+  uint64_t lanes = 0;
+  for (int byte = 0; byte < 8; byte++)
+    if ((bytes >> byte) & 1) lanes |= 0xFFull << (8 * byte);
+  return lanes;
+}
+
+static void check_atomic_place(line_t *entry, int core, const op_t *self, const word_t *seen) {
+  int word = self->amo_word;
+  word_t old = seen[word];
+  uint64_t changed;
+  if (old.poison) return;
+  changed = op_apply(self, word, old).value ^ old.value;
+  for (int i = 0; i < RECENT; i++) {
+    const recent_t *recent = &entry->recent[i];
+    const op_t *other = &recent->op;
+    uint64_t lanes;
+    uint64_t other_changed;
+    if (!other->used || other->opcode != OPC_ATOMIC || !recent->amo_changed) continue;
+    if (recent->granted < self->issued || other->amo_word != word) continue;
+
+    // each order needs one of the two to see the other's change in the shared bytes
+    lanes = byte_lanes(op_mask(other, word) & op_mask(self, word));
+    other_changed = op_apply(other, word, recent->amo_old).value ^ recent->amo_old.value;
+    if (!(changed & lanes) || !(other_changed & lanes)) continue;
+    if ((recent->amo_old.value ^ old.value) & lanes) continue;
+    fail(core, word_addr(entry->line, word), recent->amo_old.value, old.value,
+         "Atomic returned the old value that the Atomic of core %d granted at cycle %" PRIu64
+         " also returned, so one of the two updates is lost",
+         other->core, recent->granted);
+  }
+}
+
+// The old value of an Atomic that only writes in flight explain places those writes ahead of it,
+// as a grant of S or E does, and the word held that value until the Atomic.
+static void place_atomic_old(line_t *entry, const op_t *self, const word_t *seen) {
+  int word = self->amo_word;
+  word_state_t *state = &entry->words[word];
+  word_t bases[HISTORY];
+  op_t *ops[OPS];
+  unsigned found = 0;
+  int base = 0;
+  int base_count = current_values(state, bases);
+  int count = pending_ops(entry, word, self, ops);
+  if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base) || !found)
+    return;
+  for (int i = 0; i < count; i++)
+    if ((found >> i) & 1) {
+      ops[i]->absorbed |= 1u << word;
+      note_overwrite(state, op_mask(ops[i], word));
+    }
+  group_clear(state);
+  set_current(state, &seen[word], 1);
 }
 
 static request_t *find_request(int core, uint64_t line) {
@@ -855,6 +1034,8 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
         break;
       }
       observe_window(entry, core, request->issued, &entry->ops[request->op], seen, name);
+      check_atomic_place(entry, core, &entry->ops[request->op], seen);
+      place_atomic_old(entry, &entry->ops[request->op], seen);
       commit_op(entry, &entry->ops[request->op], seen);
       break;
   }
@@ -883,6 +1064,11 @@ void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int p
   trace_words((uint64_t)line, core, "store", data);
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
+    word_t current[HISTORY];
+    int count = current_values(&entry->words[word], current);
+    int same = 0;
+    for (int i = 0; i < count; i++) same |= word_equal(current[i], seen[word]);
+    if (!same) note_overwrite(&entry->words[word], 0xFF);
     group_clear(&entry->words[word]);
     set_current(&entry->words[word], &seen[word], 1);
   }
@@ -914,6 +1100,7 @@ void yl2_ref_poison_beats(long long line, int beats) {
   word_t poisoned = {0, 1};
   for (int word = 0; word < WORDS; word++) {
     if (!((beats >> (word / 4)) & 1)) continue;
+    note_overwrite(&entry->words[word], 0xFF);
     group_clear(&entry->words[word]);
     set_current(&entry->words[word], &poisoned, 1);
   }
@@ -946,6 +1133,7 @@ void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
   word_t seen[WORDS];
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
+    note_overwrite(&entry->words[word], 0xFF);
     group_clear(&entry->words[word]);
     set_current(&entry->words[word], &seen[word], 1);
   }
@@ -962,6 +1150,11 @@ void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, l
     word_t bases[HISTORY];
     int count = window_values(&entry->words[word], (uint64_t)from, bases);
     int match = 0;
+    if (history_lost(&entry->words[word], (uint64_t)from)) {
+      fail(-1, word_addr(entry->line, word), (uint64_t)from, entry->words[word].dropped_until,
+           "%s: reference model dropped values newer than cycle %lld", where, from);
+      continue;
+    }
     for (int i = 0; i < count; i++)
       if (word_equal(bases[i], seen[word])) match = 1;
     if (!match) {

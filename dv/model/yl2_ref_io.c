@@ -102,25 +102,65 @@ static int reorder_observed(line_t *entry, int word, word_t seen) {
   return 1;
 }
 
-// when each word of a line last took an I/O write, by line
-typedef struct io_mark_s {
-  uint64_t line;
-  uint64_t committed[WORDS];
-  struct io_mark_s *next;
-} io_mark_t;
+// An I/O write is performed at some point between its address handshake and its write response.
+// Bytes that later writes of the line overwrote keep no trace of it, so for every point the
+// candidates are the current values with the write applied to the bytes not overwritten since.
+static int io_hidden_values(line_t *entry, int word, const op_t *op, word_t *out) {
+  word_state_t *state = &entry->words[word];
+  word_t current[HISTORY];
+  int current_count = current_values(state, current);
+  uint8_t hidden = 0;
+  uint8_t last_keep = op->mask[word];
+  int count = 0;
 
-static io_mark_t *io_marks[4096];
+  // newest first, so each step hides the bytes of one more write
+  for (int k = 0; k < state->overwrite_count; k++) {
+    int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
+    op_t partial = *op;
+    uint8_t keep;
+    if (state->overwrites[index].time <= op->issued) break;
+    hidden |= state->overwrites[index].mask;
+    keep = op->mask[word] & (uint8_t)~hidden;
+    if (keep == last_keep) continue;
+    last_keep = keep;
+    partial.mask[word] = keep;
+    for (int i = 0; i < current_count && count < CANDIDATES; i++) {
+      word_t value = op_apply(&partial, word, current[i]);
+      int present = 0;
+      for (int j = 0; j < count; j++) present |= word_equal(out[j], value);
+      if (!present) out[count++] = value;
+    }
+  }
+  return count;
+}
 
-static io_mark_t *io_mark(uint64_t line) {
-  unsigned index = (unsigned)((line ^ (line >> 12)) & 4095);
-  io_mark_t *mark;
-  for (mark = io_marks[index]; mark; mark = mark->next)
-    if (mark->line == line) return mark;
-  mark = (io_mark_t *)calloc(1, sizeof *mark);
-  mark->line = line;
-  mark->next = io_marks[index];
-  io_marks[index] = mark;
-  return mark;
+// An open I/O write seen before its response with only some of its bytes, because writes after
+// it covered the others. An observation that makes the requester a sharer absorbs it.
+static int hidden_reachable(line_t *entry, int word, const word_t *bases, int base_count,
+                            word_t target, uint8_t bytes, int absorb) {
+  for (int slot = 0; slot < OPS; slot++) {
+    op_t *op = &entry->ops[slot];
+    word_state_t *state = &entry->words[word];
+    uint8_t hidden = 0;
+    if (!op->used || op->core != IO_SOURCE || !op_touches(op, word)) continue;
+    if ((op->absorbed >> word) & 1) continue;
+    for (int k = 0; k < state->overwrite_count; k++) {
+      int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
+      op_t partial = *op;
+      if (state->overwrites[index].time <= op->issued) break;
+      hidden |= state->overwrites[index].mask;
+      partial.mask[word] = op->mask[word] & (uint8_t)~hidden;
+      for (int b = 0; b < base_count; b++)
+        if (io_match(op_apply(&partial, word, bases[b]), target, bytes)) {
+          if (absorb) {
+            op->absorbed |= 1u << word;
+            note_overwrite(state, partial.mask[word]);
+          }
+          return 1;
+        }
+    }
+  }
+  return 0;
 }
 
 #ifdef __cplusplus
@@ -143,6 +183,12 @@ int yl2_io_write_open(long long line_in, const svBitVecVal *data, const svBitVec
       op->data[word] = ((uint64_t)data[2 * word + 1] << 32) | data[2 * word];
       op->mask[word] = (uint8_t)((mask[word / 4] >> (8 * (word % 4))) & 0xFF);
     }
+    if (line == trace_line) {
+      char event[64];
+      snprintf(event, sizeof event, "I/O write address, slot %d, mask %08x%08x", slot, mask[1],
+               mask[0]);
+      trace_words(line, IO_SOURCE, event, data);
+    }
     return slot;
   }
   fail(IO_SOURCE, line << 6, 0, 0, "reference model op table full");
@@ -153,30 +199,28 @@ int yl2_io_write_open(long long line_in, const svBitVecVal *data, const svBitVec
 void yl2_io_write_commit(long long line_in, int slot) {
   line_t *entry = find_line((uint64_t)line_in, 0);
   op_t *op;
-  io_mark_t *mark;
-  word_t prior[WORDS][HISTORY];
-  int prior_count[WORDS];
+  word_t hidden[WORDS][CANDIDATES];
+  int hidden_count[WORDS];
   if (!entry || slot < 0 || slot >= OPS || !entry->ops[slot].used) return;
   op = &entry->ops[slot];
+  if (entry->line == trace_line) {
+    char event[64];
+    snprintf(event, sizeof event, "I/O write response, slot %d issued %" PRIu64, slot, op->issued);
+    trace_words(entry->line, IO_SOURCE, event, NULL);
+  }
 
-  // another I/O write committed to the word since this one's address handshake
-  // may have been performed after it and overwritten it, so the values before
-  // the commit stay possible
-  mark = io_mark(entry->line);
   for (int word = 0; word < WORDS; word++) {
-    prior_count[word] = 0;
+    hidden_count[word] = 0;
     if (!op_touches(op, word) || ((op->absorbed >> word) & 1)) continue;
-    if (mark->committed[word] > op->issued)
-      prior_count[word] = current_values(&entry->words[word], prior[word]);
-    mark->committed[word] = now;
+    hidden_count[word] = io_hidden_values(entry, word, op, hidden[word]);
   }
   commit_op(entry, op, NULL);
   for (int word = 0; word < WORDS; word++) {
-    word_t values[2 * HISTORY];
+    word_t values[HISTORY + CANDIDATES];
     int count;
-    if (!prior_count[word]) continue;
+    if (!hidden_count[word]) continue;
     count = current_values(&entry->words[word], values);
-    for (int i = 0; i < prior_count[word] && count < CANDIDATES; i++) values[count++] = prior[word][i];
+    for (int i = 0; i < hidden_count[word] && count < CANDIDATES; i++) values[count++] = hidden[word][i];
     set_current(&entry->words[word], values, count);
   }
   op->used = 0;
@@ -189,6 +233,12 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
   uint64_t addr = (uint64_t)addr_in & 0xFFFFFFFFFFE0ull;
   line_t *entry = find_line(addr >> 6, 1);
   int half = (int)((addr >> 5) & 1);
+
+  if (entry->line == trace_line)
+    printf("TRACE cycle %" PRIu64 " core %d I/O read beat %d, lanes %08x, accepted %lld%s, data"
+           " %08x%08x %08x%08x %08x%08x %08x%08x\n",
+           now, IO_SOURCE, half, (unsigned)lanes, from, slverr ? ", SLVERR" : "", data[1], data[0],
+           data[3], data[2], data[5], data[4], data[7], data[6]);
 
   for (int index = 0; index < 4; index++) {
     int word = 4 * half + index;
@@ -203,6 +253,11 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
     int matched = 0;
 
     if (!bytes) continue;
+    if (history_lost(state, (uint64_t)from)) {
+      fail(IO_SOURCE, word_addr(entry->line, word), (uint64_t)from, state->dropped_until,
+           "reference model dropped values inside an I/O read's window");
+      continue;
+    }
     target.value = ((uint64_t)data[2 * index + 1] << 32) | data[2 * index];
     target.poison = slverr != 0;
     base_count = window_values(state, (uint64_t)from, bases);
@@ -211,6 +266,7 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
     for (int b = 0; b < base_count && !matched; b++)
       matched = io_search(bases[b], word, ops, count, 0, depth, target, bytes);
     if (!matched) matched = reorder_reachable(entry, word, NULL, target, bytes, NULL, NULL, NULL);
+    if (!matched) matched = hidden_reachable(entry, word, bases, base_count, target, bytes, 0);
     if (!matched) {
       word_t expected[HISTORY];
       current_values(state, expected);

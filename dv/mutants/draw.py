@@ -7,20 +7,23 @@ import subprocess
 import sys
 import tempfile
 
-SOURCES = r"rtl/(bank|fabric|lib)/[^/]+\.v|rtl/yl2_top\.v"
+SOURCES = r"rtl/(bank|fabric|lib|iop|csr)/[^/]+\.v|rtl/yl2_top\.v"
 TESTS = {
     "lib": "dv/unit/lib/run.sh",
     "mem": "dv/unit/mem/run.sh",
     "tagpipe": "dv/unit/lookup/run.sh",
     "dir": "dv/unit/lookup/run.sh",
     "repl": "dv/unit/lookup/run.sh",
-    "mshr": "dv/unit/mshr_smoke/run.sh",
-    "snoop": "dv/unit/mshr_smoke/run.sh",
+    "mshr": "dv/unit/miss/run.sh",
+    "snoop": "dv/unit/miss/run.sh",
     "data": "dv/unit/data/run.sh",
     "xbar": "dv/unit/fabric/run.sh",
     "cport": "dv/unit/fabric/run.sh",
-    "iop": "dv/unit/fabric/run.sh",
-    "top": "dv/unit/fabric/run.sh",
+    "pref": "dv/unit/pref/run.sh",
+    # units without a bench of their own name one entry of the top-level list
+    "top": "dv/tb/run.sh random_small SETS=32 1 2000000",
+    "iop": "dv/tb/run.sh io_order - 1 2000000",
+    "csr": "dv/tb/run.sh csr_regs SETS=32 1 400000",
     "bank": "dv/tb/run.sh",
 }
 COUNTER_WORDS = {"count", "cnt", "ptr", "credit", "credits", "phase", "fsm"}

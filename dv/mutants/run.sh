@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.txt
-out=$root/build/mutants
+out=${MUTANT_OUT:-$root/build/mutants}
 jobs=2
 units=""
 limit=2400
@@ -46,20 +46,33 @@ copy_tree() {
 
 # Runs a test in a copy and sorts the outcome. A failure counts as a kill only
 # when the log shows no build or lint failure, because those are not kills.
+build_failure='^FAIL.*(build\.log|[ /]build$|\(build failed\)$)|^FAIL:? lint'
 run_test() {
   local dir=$1 test=$2
-  (cd "$dir/tree" && timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+  local script=${test%% *}
+  if [ "$script" != "$test" ]; then
+    # a top-level row names one list entry, which runs alone in its own build
+    echo "${test#* }" >"$dir/list.txt"
+    (cd "$dir/tree" && LIST="$dir/list.txt" timeout "$limit" bash "$script" "$dir/out") >"$dir/test.log" 2>&1
+  else
+    (cd "$dir/tree" && timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+  fi
   local rc=$?
   if [ $rc -eq 0 ]; then
     echo passed
   elif [ $rc -eq 124 ]; then
     echo timeout
-  elif grep -qE '^FAIL.*(build\.log|[ /]build$)|^FAIL:? lint' "$dir/test.log" &&
-    ! grep -vE '^FAIL.*(build\.log|[ /]build$)|^FAIL:? lint' "$dir/test.log" | grep -qE '^FAIL|Assertion failed'; then
+  elif grep -qE "$build_failure" "$dir/test.log" &&
+    ! grep -vE "$build_failure" "$dir/test.log" | grep -qE '^FAIL|Assertion failed'; then
     echo build-error
   else
     echo failed
   fi
+}
+
+# baseline folder of a test, one per script and list entry
+base_name() {
+  echo "$1" | sed -e 's|^dv/||' -e 's|/run\.sh||' -e 's|[^A-Za-z0-9_.=-]\+|_|g'
 }
 
 run_mutant() {
@@ -89,7 +102,7 @@ run_mutant() {
     if ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include \
       --top-module "$(basename "$file" .v)" $(find rtl -name '*.v')) >"$dir/lint.log" 2>&1; then
       status=build-error
-    elif [ "$(cat "$out/base/$(basename "$(dirname "$test")").result" 2>/dev/null)" != passed ]; then
+    elif [ "$(cat "$out/base/$(base_name "$test").result" 2>/dev/null)" != passed ]; then
       status=no-baseline
     else
       status=$(run_test "$dir" "$test")
@@ -105,11 +118,11 @@ throttle() {
 }
 
 # unmutated copies first, one per test
-tests=$(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
-for test in $tests; do
+mapfile -t tests < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
+for test in "${tests[@]}"; do
   throttle
   (
-    name=$(basename "$(dirname "$test")")
+    name=$(base_name "$test")
     copy_tree "$out/base/$name"
     run_test "$out/base/$name" "$test" >"$out/base/$name.result"
     echo "baseline $test: $(cat "$out/base/$name.result")"

@@ -79,8 +79,13 @@ build_config() {
   mkdir -p "$dir"
   echo "build $key"
   local start=$SECONDS
-  (cd "$root" && verilator --binary --assert --timing --top-module tb_top \
-    -j "$threads" --Mdir "$dir/obj" -o sim \
+  # CPU-seconds come from GNU time where it is installed
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S %M" -o "$dir/time.txt")
+  rm -f "$dir/time.txt"
+  # groups outnumber the jobs so the large test coroutines spread over them
+  (cd "$root" && ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing --top-module tb_top \
+    -j "$threads" --output-groups $((threads * 2)) --Mdir "$dir/obj" -o sim \
     --timescale 1ns/1ps --x-initial unique --x-assign unique \
     -CFLAGS "${OPT:--O1}" -CFLAGS -Wno-unused-result \
     --output-split 4000 --output-split-cfuncs 400 \
@@ -98,7 +103,9 @@ build_config() {
     return 1
   fi
   echo "$digest" > "$dir/built"
-  echo "build $key took $((SECONDS - start)) s"
+  local cpu
+  cpu=$(awk '{printf "%d", $2 + $3}' "$dir/time.txt" 2>/dev/null)
+  echo "build $key took $((SECONDS - start)) s, ${cpu:-?} CPU-seconds"
 }
 
 run_one() {
@@ -124,11 +131,14 @@ for entry in "${entries[@]}"; do
   configs[$key]=1
 done
 
-# configurations are built side by side and share the compile jobs
+# configurations are built side by side and share the compile jobs, never more than there are
 digest=$(source_digest)
 count=${#configs[@]}
-threads=$(( (build_jobs + count - 1) / (count > 0 ? count : 1) ))
+parallel=$(( count < build_jobs ? count : build_jobs ))
+parallel=$(( parallel > 0 ? parallel : 1 ))
+threads=$(( build_jobs / parallel > 0 ? build_jobs / parallel : 1 ))
 for key in "${!configs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
   build_config "$key" "$threads" &
 done
 wait

@@ -1,8 +1,6 @@
 `verilator_config
-lint_off -rule WIDTHEXPAND -file "*tb_axi_mem.sv"
+// the checker compares part-selects of its count buses with integer depths
 lint_off -rule WIDTHEXPAND -file "*dv/sva/yl2_data_sva.sv"
-lint_off -rule WIDTHEXPAND -file "*dv/sva/yl2_xbar_sva.sv"
-lint_off -rule WIDTHEXPAND -file "*dv/sva/yl2_cport_sva.sv"
-lint_off -rule WIDTHEXPAND -file "*dv/sva/yl2_iop_sva.sv"
-lint_off -rule WIDTHEXPAND -file "*dv/sva/yl2_bank_perf.sv"
-lint_off -rule WIDTHEXPAND -file "*dv/tests/csr_tests.svh"
+// the models keep one copy of their code for all instances
+no_inline -module "tb_l1"
+no_inline -module "tb_axi_mem"

@@ -239,6 +239,8 @@ module tb_io #(
                                      input int strobe_mode);
     io_txn t;
     int index[logic [41:0]];
+    logic [41:0] previous_line;
+    bit any_line;
     t = new;
     t.write = write;
     t.id = 4'(id);
@@ -250,6 +252,8 @@ module tb_io #(
     t.serial = serial_next++;
     t.accepted = -1;
     t.done = -1;
+    any_line = 1'b0;
+    previous_line = '0;
     if (!write) return t;
 
     for (int n = 0; n <= len; n++) begin
@@ -277,6 +281,14 @@ module tb_io #(
       t.beat_data.push_back(data);
       t.beat_strb.push_back(strb);
       if (t.illegal || IOP_EN == 0) continue;
+
+      // a wrap back into a line already written is a second line request of its own
+      if (strb != '0) begin
+        if (any_line && base[47:6] != previous_line && index.exists(base[47:6]))
+          index.delete(base[47:6]);
+        previous_line = base[47:6];
+        any_line = 1'b1;
+      end
 
       for (int lane = 0; lane < 32; lane++) begin
         logic [47:0] byte_addr;

@@ -28,103 +28,137 @@
   longint next_tag = 64;
   int scenario_count = 0;
 
+  // scenario helpers, compiled once as class methods
+  class tb_scenario;
+
+    static function logic [47:0] fresh_address(input int word);
+      int bank;
+      int set;
+      bank = scenario_count % BANKS;
+      set = (scenario_count * 7 + 3) % SETS;
+      scenario_count++;
+      next_tag++;
+      return address(bank, set, next_tag, word);
+    endfunction
+
+    static task setup_line(input logic [47:0] addr, input int setup);
+      case (setup)
+        SETUP_CLEAN: begin
+          push(1, CMD_LOAD, addr);
+          push(1, CMD_EVICT, addr);
+        end
+        SETUP_DIRTY: begin
+          push(1, CMD_STORE, addr);
+          push(1, CMD_EVICT, addr);
+        end
+        SETUP_OTHERS: begin
+          push(1, CMD_LOAD, addr);
+          wait_idle(8);
+          push(2, CMD_LOAD, addr);
+        end
+        SETUP_OWNER_E: push(1, CMD_LOAD, addr);
+        SETUP_OWNER_M: push(1, CMD_STORE, addr);
+        SETUP_SELF_ONLY: begin
+          push(0, CMD_LOAD, addr);
+          wait_idle(8);
+          push(1, CMD_LOAD, addr);
+          wait_idle(8);
+          push(1, CMD_EVICT, addr);
+        end
+        SETUP_SELF_OTHERS: begin
+          push(0, CMD_LOAD, addr);
+          wait_idle(8);
+          push(1, CMD_LOAD, addr);
+        end
+        SETUP_SELF_E: push(0, CMD_LOAD, addr);
+        SETUP_SELF_M: push(0, CMD_STORE, addr);
+        default: ;
+      endcase
+      wait_idle(20);
+    endtask
+
+    static function void ask(input int core, input int kind, input logic [47:0] addr);
+      case (kind)
+        ASK_LOAD: push(core, CMD_LOAD, addr);
+        ASK_STORE: push(core, CMD_STORE, addr);
+        ASK_EVICT: push(core, CMD_EVICT, addr);
+        ASK_EVICT_CLEAN_ANYWAY: push_evict_anyway(core, addr, 1'b0);
+        ASK_EVICT_DIRTY_ANYWAY: push_evict_anyway(core, addr, 1'b1);
+        ASK_READ_UNCACHED: push(core, CMD_READ_UNCACHED, addr);
+        ASK_WRITE_PART: push_write(core, addr, 64'h0000_0000_F0F0_0FF1, 1'b0);
+        ASK_WRITE_FULL: push_write(core, addr, '1, 1'b1);
+        default: push_atomic(core, addr, AMO_ADD, 1'b1, 64'h0000_0001_0000_0003);
+      endcase
+    endfunction
+
+    // one row of the grant table: set up, request, compare the directory, read back
+    static task grant_case(input int kind, input int setup, input int sharers, input int owner,
+                              input int dirty);
+      logic [47:0] addr;
+      string what;
+      addr = fresh_address(scenario_count % 8);
+      what = $sformatf("grant table request %0d set-up %0d", kind, setup);
+      setup_line(addr, setup);
+      ask(0, kind, addr);
+      wait_idle(20);
+      if (sharers != SKIP) check_dir(addr, 8'(sharers), owner, dirty, what);
+      push(3, CMD_READ_UNCACHED, addr);
+      wait_idle(20);
+    endtask
+
+    static function int crossing_kind(input int index);
+      case (index)
+        0: return ASK_LOAD;
+        1: return ASK_STORE;
+        2: return ASK_READ_UNCACHED;
+        3: return ASK_WRITE_PART;
+        default: return ASK_ATOMIC;
+      endcase
+    endfunction
+
+    static task wait_core_limit(input int core, input int limit);
+      repeat (2) @(posedge clk);
+      for (int count = 0; count < limit && core_busy[core]; count++) @(posedge clk);
+    endtask
+
+    static function void random_pool(input int lines, input int hot_sets);
+      for (int index = 0; index < lines; index++) begin
+        int bank;
+        int set;
+        bank = int'($urandom_range(BANKS - 1));
+        if (hot_sets > 0) set = int'($urandom_range(hot_sets - 1)) * 5 % SETS;
+        else set = int'($urandom_range(SETS - 1));
+        pool.push_back(make_line(bank, set, longint'(index) + 1000, SET_BITS));
+      end
+    endfunction
+
+  endclass
+
   function automatic logic [47:0] fresh_address(input int word);
-    int bank;
-    int set;
-    bank = scenario_count % BANKS;
-    set = (scenario_count * 7 + 3) % SETS;
-    scenario_count++;
-    next_tag++;
-    return address(bank, set, next_tag, word);
+    return tb_scenario::fresh_address(word);
   endfunction
 
   task automatic setup_line(input logic [47:0] addr, input int setup);
-    case (setup)
-      SETUP_CLEAN: begin
-        push(1, CMD_LOAD, addr);
-        push(1, CMD_EVICT, addr);
-      end
-      SETUP_DIRTY: begin
-        push(1, CMD_STORE, addr);
-        push(1, CMD_EVICT, addr);
-      end
-      SETUP_OTHERS: begin
-        push(1, CMD_LOAD, addr);
-        wait_idle(8);
-        push(2, CMD_LOAD, addr);
-      end
-      SETUP_OWNER_E: push(1, CMD_LOAD, addr);
-      SETUP_OWNER_M: push(1, CMD_STORE, addr);
-      SETUP_SELF_ONLY: begin
-        push(0, CMD_LOAD, addr);
-        wait_idle(8);
-        push(1, CMD_LOAD, addr);
-        wait_idle(8);
-        push(1, CMD_EVICT, addr);
-      end
-      SETUP_SELF_OTHERS: begin
-        push(0, CMD_LOAD, addr);
-        wait_idle(8);
-        push(1, CMD_LOAD, addr);
-      end
-      SETUP_SELF_E: push(0, CMD_LOAD, addr);
-      SETUP_SELF_M: push(0, CMD_STORE, addr);
-      default: ;
-    endcase
-    wait_idle(20);
+    tb_scenario::setup_line(addr, setup);
   endtask
 
   function automatic void ask(input int core, input int kind, input logic [47:0] addr);
-    case (kind)
-      ASK_LOAD: push(core, CMD_LOAD, addr);
-      ASK_STORE: push(core, CMD_STORE, addr);
-      ASK_EVICT: push(core, CMD_EVICT, addr);
-      ASK_EVICT_CLEAN_ANYWAY: push_evict_anyway(core, addr, 1'b0);
-      ASK_EVICT_DIRTY_ANYWAY: push_evict_anyway(core, addr, 1'b1);
-      ASK_READ_UNCACHED: push(core, CMD_READ_UNCACHED, addr);
-      ASK_WRITE_PART: push_write(core, addr, 64'h0000_0000_F0F0_0FF1, 1'b0);
-      ASK_WRITE_FULL: push_write(core, addr, '1, 1'b1);
-      default: push_atomic(core, addr, AMO_ADD, 1'b1, 64'h0000_0001_0000_0003);
-    endcase
+    tb_scenario::ask(core, kind, addr);
   endfunction
 
-  // one row of the grant table: set up, request, compare the directory, read back
   task automatic grant_case(input int kind, input int setup, input int sharers, input int owner,
                             input int dirty);
-    logic [47:0] addr;
-    string what;
-    addr = fresh_address(scenario_count % 8);
-    what = $sformatf("grant table request %0d set-up %0d", kind, setup);
-    setup_line(addr, setup);
-    ask(0, kind, addr);
-    wait_idle(20);
-    if (sharers != SKIP) check_dir(addr, 8'(sharers), owner, dirty, what);
-    push(3, CMD_READ_UNCACHED, addr);
-    wait_idle(20);
+    tb_scenario::grant_case(kind, setup, sharers, owner, dirty);
   endtask
 
   function automatic int crossing_kind(input int index);
-    case (index)
-      0: return ASK_LOAD;
-      1: return ASK_STORE;
-      2: return ASK_READ_UNCACHED;
-      3: return ASK_WRITE_PART;
-      default: return ASK_ATOMIC;
-    endcase
+    return tb_scenario::crossing_kind(index);
   endfunction
 
   task automatic wait_core_limit(input int core, input int limit);
-    repeat (2) @(posedge clk);
-    for (int count = 0; count < limit && core_busy[core]; count++) @(posedge clk);
+    tb_scenario::wait_core_limit(core, limit);
   endtask
 
   function automatic void random_pool(input int lines, input int hot_sets);
-    for (int index = 0; index < lines; index++) begin
-      int bank;
-      int set;
-      bank = int'($urandom_range(BANKS - 1));
-      if (hot_sets > 0) set = int'($urandom_range(hot_sets - 1)) * 5 % SETS;
-      else set = int'($urandom_range(SETS - 1));
-      pool.push_back(make_line(bank, set, longint'(index) + 1000, SET_BITS));
-    end
+    tb_scenario::random_pool(lines, hot_sets);
   endfunction

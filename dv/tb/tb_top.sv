@@ -406,80 +406,6 @@ module tb_top;
       .pslverr(apb_pslverr)
   );
 
-  // memory knobs and peeks
-  function automatic void memory_knobs(input int bank, input int read_latency, input int ready_pct,
-                                       input bit reorder, input bit hold_b);
-    case (bank)
-      0: begin
-        gen_mem[0].u_mem.read_latency = read_latency;
-        gen_mem[0].u_mem.ready_pct = ready_pct;
-        gen_mem[0].u_mem.reorder = reorder;
-        gen_mem[0].u_mem.hold_b = hold_b;
-      end
-      1: begin
-        gen_mem[1].u_mem.read_latency = read_latency;
-        gen_mem[1].u_mem.ready_pct = ready_pct;
-        gen_mem[1].u_mem.reorder = reorder;
-        gen_mem[1].u_mem.hold_b = hold_b;
-      end
-      2: begin
-        gen_mem[2].u_mem.read_latency = read_latency;
-        gen_mem[2].u_mem.ready_pct = ready_pct;
-        gen_mem[2].u_mem.reorder = reorder;
-        gen_mem[2].u_mem.hold_b = hold_b;
-      end
-      default: begin
-        gen_mem[3].u_mem.read_latency = read_latency;
-        gen_mem[3].u_mem.ready_pct = ready_pct;
-        gen_mem[3].u_mem.reorder = reorder;
-        gen_mem[3].u_mem.hold_b = hold_b;
-      end
-    endcase
-  endfunction
-
-  function automatic void memory_hold_b(input int bank, input bit hold);
-    case (bank)
-      0: gen_mem[0].u_mem.hold_b = hold;
-      1: gen_mem[1].u_mem.hold_b = hold;
-      2: gen_mem[2].u_mem.hold_b = hold;
-      default: gen_mem[3].u_mem.hold_b = hold;
-    endcase
-  endfunction
-
-  function automatic bit memory_idle();
-    return gen_mem[0].u_mem.idle() && gen_mem[1].u_mem.idle() && gen_mem[2].u_mem.idle() &&
-        gen_mem[3].u_mem.idle();
-  endfunction
-
-  function automatic void memory_line(input logic [41:0] line, output logic [511:0] data,
-                                      output logic [1:0] poison);
-    logic [47:0] addr0;
-    logic [47:0] addr1;
-    addr0 = {line, 6'd0};
-    addr1 = {line, 6'd32};
-    case (int'(line[1:0]))
-      0: begin
-        data   = {gen_mem[0].u_mem.peek_beat(addr1), gen_mem[0].u_mem.peek_beat(addr0)};
-        poison = {gen_mem[0].u_mem.peek_poison(addr1), gen_mem[0].u_mem.peek_poison(addr0)};
-      end
-      1: begin
-        data   = {gen_mem[1].u_mem.peek_beat(addr1), gen_mem[1].u_mem.peek_beat(addr0)};
-        poison = {gen_mem[1].u_mem.peek_poison(addr1), gen_mem[1].u_mem.peek_poison(addr0)};
-      end
-      2: begin
-        data   = {gen_mem[2].u_mem.peek_beat(addr1), gen_mem[2].u_mem.peek_beat(addr0)};
-        poison = {gen_mem[2].u_mem.peek_poison(addr1), gen_mem[2].u_mem.peek_poison(addr0)};
-      end
-      default: begin
-        data   = {gen_mem[3].u_mem.peek_beat(addr1), gen_mem[3].u_mem.peek_beat(addr0)};
-        poison = {gen_mem[3].u_mem.peek_poison(addr1), gen_mem[3].u_mem.peek_poison(addr0)};
-      end
-    endcase
-  endfunction
-
-  // back door into the directory and data arrays
-  `include "tb_backdoor.svh"
-
   // cycle count, stepped on the falling edge so every model sees one value per cycle
   longint cycle_count = 0;
   int idle_cycles = 0;
@@ -490,6 +416,261 @@ module tb_top;
   bit failing = 1'b0;
   longint fail_cycle = 0;
   bit backdoor_on = 1'b1;
+
+  // shared helpers are static class methods, compiled once, because Verilator copies a module
+  // task into every test's coroutine at every call site. module functions of the same names
+  // forward the calls.
+  class tb_util;
+
+    static function void memory_knobs(input int bank, input int read_latency,
+                                      input int ready_pct, input bit reorder, input bit hold_b);
+      case (bank)
+        0: begin
+          gen_mem[0].u_mem.read_latency = read_latency;
+          gen_mem[0].u_mem.ready_pct = ready_pct;
+          gen_mem[0].u_mem.reorder = reorder;
+          gen_mem[0].u_mem.hold_b = hold_b;
+        end
+        1: begin
+          gen_mem[1].u_mem.read_latency = read_latency;
+          gen_mem[1].u_mem.ready_pct = ready_pct;
+          gen_mem[1].u_mem.reorder = reorder;
+          gen_mem[1].u_mem.hold_b = hold_b;
+        end
+        2: begin
+          gen_mem[2].u_mem.read_latency = read_latency;
+          gen_mem[2].u_mem.ready_pct = ready_pct;
+          gen_mem[2].u_mem.reorder = reorder;
+          gen_mem[2].u_mem.hold_b = hold_b;
+        end
+        default: begin
+          gen_mem[3].u_mem.read_latency = read_latency;
+          gen_mem[3].u_mem.ready_pct = ready_pct;
+          gen_mem[3].u_mem.reorder = reorder;
+          gen_mem[3].u_mem.hold_b = hold_b;
+        end
+      endcase
+    endfunction
+
+    static function void memory_hold_b(input int bank, input bit hold);
+      case (bank)
+        0: gen_mem[0].u_mem.hold_b = hold;
+        1: gen_mem[1].u_mem.hold_b = hold;
+        2: gen_mem[2].u_mem.hold_b = hold;
+        default: gen_mem[3].u_mem.hold_b = hold;
+      endcase
+    endfunction
+
+    static function bit memory_idle();
+      return gen_mem[0].u_mem.idle() && gen_mem[1].u_mem.idle() && gen_mem[2].u_mem.idle() &&
+          gen_mem[3].u_mem.idle();
+    endfunction
+
+    static function void memory_line(input logic [41:0] line, output logic [511:0] data,
+                                     output logic [1:0] poison);
+      logic [47:0] addr0;
+      logic [47:0] addr1;
+      addr0 = {line, 6'd0};
+      addr1 = {line, 6'd32};
+      case (int'(line[1:0]))
+        0: begin
+          data   = {gen_mem[0].u_mem.peek_beat(addr1), gen_mem[0].u_mem.peek_beat(addr0)};
+          poison = {gen_mem[0].u_mem.peek_poison(addr1), gen_mem[0].u_mem.peek_poison(addr0)};
+        end
+        1: begin
+          data   = {gen_mem[1].u_mem.peek_beat(addr1), gen_mem[1].u_mem.peek_beat(addr0)};
+          poison = {gen_mem[1].u_mem.peek_poison(addr1), gen_mem[1].u_mem.peek_poison(addr0)};
+        end
+        2: begin
+          data   = {gen_mem[2].u_mem.peek_beat(addr1), gen_mem[2].u_mem.peek_beat(addr0)};
+          poison = {gen_mem[2].u_mem.peek_poison(addr1), gen_mem[2].u_mem.peek_poison(addr0)};
+        end
+        default: begin
+          data   = {gen_mem[3].u_mem.peek_beat(addr1), gen_mem[3].u_mem.peek_beat(addr0)};
+          poison = {gen_mem[3].u_mem.peek_poison(addr1), gen_mem[3].u_mem.peek_poison(addr0)};
+        end
+      endcase
+    endfunction
+
+    static task finish(input bit pass, input string reason);
+      gen_l1[0].u_l1.report();
+      gen_l1[1].u_l1.report();
+      gen_l1[2].u_l1.report();
+      gen_l1[3].u_l1.report();
+      gen_l1[4].u_l1.report();
+      gen_l1[5].u_l1.report();
+      gen_l1[6].u_l1.report();
+      gen_l1[7].u_l1.report();
+      if (pass) $display("TEST %s seed %0d cycles %0d PASS", test_name, seed, cycle_count);
+      else $display("TEST %s seed %0d cycles %0d FAIL (%s)", test_name, seed, cycle_count, reason);
+      $finish;
+    endtask
+
+    static function void dump_pending();
+      for (int core = 0; core < CORES; core++)
+      $display("  core %0d: commands %0d", core, cmd_queue[core].size());
+      gen_l1[0].u_l1.dump();
+      gen_l1[1].u_l1.dump();
+      gen_l1[2].u_l1.dump();
+      gen_l1[3].u_l1.dump();
+      gen_l1[4].u_l1.dump();
+      gen_l1[5].u_l1.dump();
+      gen_l1[6].u_l1.dump();
+      gen_l1[7].u_l1.dump();
+    endfunction
+
+    static task run_cycles(input int count);
+      repeat (count) @(posedge clk);
+    endtask
+
+    // A request pushed at a falling edge raises busy one edge later, and idle_cycles clears on
+    // the edge after that, so the count is read only from the third edge on.
+    static task wait_idle(input int quiet);
+      repeat (3) @(posedge clk);
+      while (idle_cycles < quiet) @(posedge clk);
+    endtask
+
+    static task wait_core(input int core);
+      repeat (2) @(posedge clk);
+      while (core_busy[core]) @(posedge clk);
+    endtask
+
+    // every line an L1 holds is in the L2 with its sharer bit set, and its owner if E or M
+    static function void check_inclusion(input string where);
+      int lines;
+      if (!backdoor_on) return;
+      lines = yl2_ref_line_count();
+      for (int index = 0; index < lines; index++) begin
+        logic [41:0] line;
+        bit found;
+        int way;
+        logic [DIR_BITS-1:0] dir;
+        line  = 42'(yl2_ref_line_at(index));
+        found = dir_lookup(line, way, dir);
+        for (int core = 0; core < CORES; core++) begin
+          int state;
+          state = yl2_ref_l1_state(core, longint'(line));
+          if (state == ST_I) continue;
+          if (!found)
+            yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
+                         "%s: line held in an L1 is not in the L2", where));
+          else if (!dir[3+core])
+            yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
+                         "%s: sharer bit clear for a core holding the line (dir %h)", where, dir));
+          else if (state >= ST_E && (!dir[14] || int'(dir[13:11]) != core))
+            yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
+                         "%s: owner not recorded for a core holding E or M (dir %h)", where, dir));
+        end
+      end
+    endfunction
+
+    // directory of one line against the grant table
+    static function void check_dir(input logic [47:0] addr, input logic [7:0] sharers,
+                                   input int owner, input int dirty, input string what);
+      bit found;
+      int way;
+      logic [DIR_BITS-1:0] dir;
+      if (!backdoor_on) return;
+      found = dir_lookup(addr[47:6], way, dir);
+      if (!found) begin
+        yl2_ref_fail(-1, longint'(addr), $sformatf("%s: line not in the L2", what));
+        return;
+      end
+      if (dir[10:3] != sharers)
+        yl2_ref_fail(-1, longint'(addr), $sformatf(
+                     "%s: sharers %b, expected %b", what, dir[10:3], sharers));
+      if (owner < 0 && dir[14])
+        yl2_ref_fail(-1, longint'(addr), $sformatf(
+                     "%s: owner %0d set, expected none", what, dir[13:11]));
+      if (owner >= 0 && (!dir[14] || int'(dir[13:11]) != owner))
+        yl2_ref_fail(
+            -1, longint'(addr), $sformatf(
+            "%s: owner valid %0d core %0d, expected core %0d", what, dir[14], dir[13:11], owner));
+      if (dirty >= 0 && int'(dir[2]) != dirty)
+        yl2_ref_fail(-1, longint'(addr), $sformatf(
+                     "%s: dirty %0d, expected %0d", what, dir[2], dirty));
+    endfunction
+
+    // memory plus the L2's dirty lines against the reference, after every L1 is flushed
+    static function void check_final();
+      int lines;
+      lines = yl2_ref_line_count();
+      for (int index = 0; index < lines; index++) begin
+        logic [41:0] line;
+        logic [511:0] data;
+        logic [1:0] poison;
+        bit found;
+        int way;
+        logic [DIR_BITS-1:0] dir;
+        line  = 42'(yl2_ref_line_at(index));
+        found = backdoor_on && dir_lookup(line, way, dir);
+        if (found && dir[10:3] != '0)
+          yl2_ref_fail(-1, longint'({line, 6'd0}), $sformatf(
+                       "after the flush sharers %b remain", dir[10:3]));
+        if (found && dir[14])
+          yl2_ref_fail(-1, longint'({line, 6'd0}), "after the flush an owner remains");
+        if (found) begin
+          data = data_line(line, way);
+          yl2_ref_final(longint'(line), data, 0, 0, dir[2] ? "L2 dirty line" : "L2 clean line");
+        end
+        if (!found || !dir[2]) begin
+          memory_line(line, data, poison);
+          yl2_ref_final(longint'(line), data, int'(poison), 1, "memory");
+        end
+      end
+    endfunction
+
+    // every line the test touched is read once more without allocation
+    static task sweep_reads();
+      int lines;
+      lines = yl2_ref_line_count();
+      for (int index = 0; index < lines; index++)
+        push(index % CORES, CMD_READ_UNCACHED, {42'(yl2_ref_line_at(index)), 6'd0});
+      wait_idle(32);
+    endtask
+
+    static task end_of_test();
+      random_all(1'b0);
+      wait_idle(64);
+      check_inclusion("end of test");
+      for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
+      wait_idle(64);
+      sweep_reads();
+      wait_idle(64);
+      check_final();
+      run_cycles(4);
+      finish(yl2_ref_errors() == 0, "reference model");
+    endtask
+
+    static task checkpoint();
+      random_all(1'b0);
+      wait_idle(32);
+      check_inclusion("idle point");
+      random_all(1'b1);
+    endtask
+
+    // agents' own methods, compiled once here
+    static task apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, input logic [2:0] prot,
+                           output logic [31:0] rdata, output bit error);
+      u_apb.access(write, addr, data, strb, prot, rdata, error);
+    endtask
+
+    static function int io_push_read(input int id, input logic [47:0] addr, input int len,
+                                     input int size, input logic [1:0] burst);
+      return u_io.push_read(id, addr, len, size, burst);
+    endfunction
+
+    static function int io_push_write(input int id, input logic [47:0] addr, input int len,
+                                      input int size, input logic [1:0] burst,
+                                      input int strobe_mode);
+      return u_io.push_write(id, addr, len, size, burst, strobe_mode);
+    endfunction
+
+  endclass
+
+  // back door into the directory and data arrays
+  `include "tb_backdoor.svh"
 
   always @(negedge clk) begin
     cycle_count++;
@@ -511,20 +692,6 @@ module tb_top;
     if ((core_gnt_valid & core_gnt_ready) != '0 || core_busy == '0) last_grant_cycle <= cycle_count;
   end
 
-  task automatic finish(input bit pass, input string reason);
-    gen_l1[0].u_l1.report();
-    gen_l1[1].u_l1.report();
-    gen_l1[2].u_l1.report();
-    gen_l1[3].u_l1.report();
-    gen_l1[4].u_l1.report();
-    gen_l1[5].u_l1.report();
-    gen_l1[6].u_l1.report();
-    gen_l1[7].u_l1.report();
-    if (pass) $display("TEST %s seed %0d cycles %0d PASS", test_name, seed, cycle_count);
-    else $display("TEST %s seed %0d cycles %0d FAIL (%s)", test_name, seed, cycle_count, reason);
-    $finish;
-  endtask
-
   // watchdogs and early stop
   always @(posedge clk) begin
     if (cycle_count > max_cycles) begin
@@ -544,32 +711,43 @@ module tb_top;
     if (failing && cycle_count > fail_cycle + 20) finish(1'b0, "reference model");
   end
 
-  function automatic void dump_pending();
-    for (int core = 0; core < CORES; core++)
-    $display("  core %0d: commands %0d", core, cmd_queue[core].size());
-    gen_l1[0].u_l1.dump();
-    gen_l1[1].u_l1.dump();
-    gen_l1[2].u_l1.dump();
-    gen_l1[3].u_l1.dump();
-    gen_l1[4].u_l1.dump();
-    gen_l1[5].u_l1.dump();
-    gen_l1[6].u_l1.dump();
-    gen_l1[7].u_l1.dump();
+  // forwarding to the helpers
+  function automatic void memory_knobs(input int bank, input int read_latency, input int ready_pct,
+                                       input bit reorder, input bit hold_b);
+    tb_util::memory_knobs(bank, read_latency, ready_pct, reorder, hold_b);
   endfunction
 
-  // test helpers
+  function automatic void memory_hold_b(input int bank, input bit hold);
+    tb_util::memory_hold_b(bank, hold);
+  endfunction
+
+  function automatic bit memory_idle();
+    return tb_util::memory_idle();
+  endfunction
+
+  function automatic void memory_line(input logic [41:0] line, output logic [511:0] data,
+                                      output logic [1:0] poison);
+    tb_util::memory_line(line, data, poison);
+  endfunction
+
+  task automatic finish(input bit pass, input string reason);
+    tb_util::finish(pass, reason);
+  endtask
+
+  function automatic void dump_pending();
+    tb_util::dump_pending();
+  endfunction
+
   task automatic run_cycles(input int count);
-    repeat (count) @(posedge clk);
+    tb_util::run_cycles(count);
   endtask
 
   task automatic wait_idle(input int quiet);
-    repeat (2) @(posedge clk);
-    while (idle_cycles < quiet) @(posedge clk);
+    tb_util::wait_idle(quiet);
   endtask
 
   task automatic wait_core(input int core);
-    repeat (2) @(posedge clk);
-    while (core_busy[core]) @(posedge clk);
+    tb_util::wait_core(core);
   endtask
 
   function automatic void random_all(input bit on);
@@ -581,119 +759,47 @@ module tb_top;
     return {make_line(bank, set, tag, SET_BITS), 3'(word), 3'd0};
   endfunction
 
-  // every line an L1 holds is in the L2 with its sharer bit set, and its owner if E or M
   function automatic void check_inclusion(input string where);
-    int lines;
-    if (!backdoor_on) return;
-    lines = yl2_ref_line_count();
-    for (int index = 0; index < lines; index++) begin
-      logic [41:0] line;
-      bit found;
-      int way;
-      logic [DIR_BITS-1:0] dir;
-      line  = 42'(yl2_ref_line_at(index));
-      found = dir_lookup(line, way, dir);
-      for (int core = 0; core < CORES; core++) begin
-        int state;
-        state = yl2_ref_l1_state(core, longint'(line));
-        if (state == ST_I) continue;
-        if (!found)
-          yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
-                       "%s: line held in an L1 is not in the L2", where));
-        else if (!dir[3+core])
-          yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
-                       "%s: sharer bit clear for a core holding the line (dir %h)", where, dir));
-        else if (state >= ST_E && (!dir[14] || int'(dir[13:11]) != core))
-          yl2_ref_fail(core, longint'({line, 6'd0}), $sformatf(
-                       "%s: owner not recorded for a core holding E or M (dir %h)", where, dir));
-      end
-    end
+    tb_util::check_inclusion(where);
   endfunction
 
-  // directory of one line against the grant table
   function automatic void check_dir(input logic [47:0] addr, input logic [7:0] sharers,
                                     input int owner, input int dirty, input string what);
-    bit found;
-    int way;
-    logic [DIR_BITS-1:0] dir;
-    if (!backdoor_on) return;
-    found = dir_lookup(addr[47:6], way, dir);
-    if (!found) begin
-      yl2_ref_fail(-1, longint'(addr), $sformatf("%s: line not in the L2", what));
-      return;
-    end
-    if (dir[10:3] != sharers)
-      yl2_ref_fail(-1, longint'(addr), $sformatf(
-                   "%s: sharers %b, expected %b", what, dir[10:3], sharers));
-    if (owner < 0 && dir[14])
-      yl2_ref_fail(-1, longint'(addr), $sformatf(
-                   "%s: owner %0d set, expected none", what, dir[13:11]));
-    if (owner >= 0 && (!dir[14] || int'(dir[13:11]) != owner))
-      yl2_ref_fail(
-          -1, longint'(addr), $sformatf(
-          "%s: owner valid %0d core %0d, expected core %0d", what, dir[14], dir[13:11], owner));
-    if (dirty >= 0 && int'(dir[2]) != dirty)
-      yl2_ref_fail(-1, longint'(addr), $sformatf("%s: dirty %0d, expected %0d", what, dir[2], dirty
-                   ));
+    tb_util::check_dir(addr, sharers, owner, dirty, what);
   endfunction
 
-  // memory plus the L2's dirty lines against the reference, after every L1 is flushed
   function automatic void check_final();
-    int lines;
-    lines = yl2_ref_line_count();
-    for (int index = 0; index < lines; index++) begin
-      logic [41:0] line;
-      logic [511:0] data;
-      logic [1:0] poison;
-      bit found;
-      int way;
-      logic [DIR_BITS-1:0] dir;
-      line  = 42'(yl2_ref_line_at(index));
-      found = backdoor_on && dir_lookup(line, way, dir);
-      if (found && dir[10:3] != '0)
-        yl2_ref_fail(-1, longint'({line, 6'd0}), $sformatf(
-                     "after the flush sharers %b remain", dir[10:3]));
-      if (found && dir[14])
-        yl2_ref_fail(-1, longint'({line, 6'd0}), "after the flush an owner remains");
-      if (found) begin
-        data = data_line(line, way);
-        yl2_ref_final(longint'(line), data, 0, 0, dir[2] ? "L2 dirty line" : "L2 clean line");
-      end
-      if (!found || !dir[2]) begin
-        memory_line(line, data, poison);
-        yl2_ref_final(longint'(line), data, int'(poison), 1, "memory");
-      end
-    end
+    tb_util::check_final();
   endfunction
 
-  // every line the test touched is read once more without allocation
   task automatic sweep_reads();
-    int lines;
-    lines = yl2_ref_line_count();
-    for (int index = 0; index < lines; index++)
-      push(index % CORES, CMD_READ_UNCACHED, {42'(yl2_ref_line_at(index)), 6'd0});
-    wait_idle(32);
+    tb_util::sweep_reads();
   endtask
 
   task automatic end_of_test();
-    random_all(1'b0);
-    wait_idle(64);
-    check_inclusion("end of test");
-    for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
-    wait_idle(64);
-    sweep_reads();
-    wait_idle(64);
-    check_final();
-    run_cycles(4);
-    finish(yl2_ref_errors() == 0, "reference model");
+    tb_util::end_of_test();
   endtask
 
   task automatic checkpoint();
-    random_all(1'b0);
-    wait_idle(32);
-    check_inclusion("idle point");
-    random_all(1'b1);
+    tb_util::checkpoint();
   endtask
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [2:0] prot,
+                            output logic [31:0] rdata, output bit error);
+    tb_util::apb_access(write, addr, data, strb, prot, rdata, error);
+  endtask
+
+  function automatic int io_push_read(input int id, input logic [47:0] addr, input int len,
+                                      input int size, input logic [1:0] burst);
+    return tb_util::io_push_read(id, addr, len, size, burst);
+  endfunction
+
+  function automatic int io_push_write(input int id, input logic [47:0] addr, input int len,
+                                       input int size, input logic [1:0] burst,
+                                       input int strobe_mode);
+    return tb_util::io_push_write(id, addr, len, size, burst, strobe_mode);
+  endfunction
 
   // test registry
   // Every test runs in an initial block of its own, so that Verilator builds one coroutine per
@@ -721,6 +827,9 @@ module tb_top;
   `include "error_tests.svh"
   `include "io_tests.svh"
   `include "csr_tests.svh"
+  `include "protocol_tests.svh"
+  `include "pref_tests.svh"
+  `include "datapath_tests.svh"
 
   initial begin
     int value;

@@ -222,6 +222,18 @@
     return csr_aw_lines.exists(line) ? csr_aw_lines[line] : 0;
   endfunction
 
+  // idle ports right after a push do not mean the request was served, so the grant is awaited
+  task automatic csr_wait_grant(input int core, input logic [41:0] line, input longint since);
+    csr_grant_t grant;
+    bit found;
+    found = csr_find_grant(core, line, since, grant);
+    for (int count = 0; count < CSR_DONE_LIMIT && !found; count++) begin
+      @(posedge clk);
+      found = csr_find_grant(core, line, since, grant);
+    end
+    wait_idle(20);
+  endtask
+
   function automatic int csr_reads_of(input logic [41:0] line);
     return csr_ar_lines.exists(line) ? csr_ar_lines[line] : 0;
   endfunction
@@ -250,7 +262,7 @@
   task automatic csr_access(input bit write, input int offset, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
     while (!rst_n || cycle_count < csr_release_cycle + longint'(SETS) + 16) @(posedge clk);
-    u_apb.access(write, 12'(offset), data, strb, 3'(offset >> 4), rdata, error);
+    apb_access(write, 12'(offset), data, strb, 3'(offset >> 4), rdata, error);
     if (u_apb.last_timeout) begin
       csr_fail(0, $sformatf("APB %s at %03h not completed in %0d cycles", write ? "write" : "read",
                             offset, u_apb.timeout_cycles));
@@ -776,7 +788,7 @@
     held_done = -1;
     fork
       begin
-        u_apb.access(1'b0, 12'(csr_off("IDENT")), '0, '0, 3'b000, held_value, held_error);
+        apb_access(1'b0, 12'(csr_off("IDENT")), '0, '0, 3'b000, held_value, held_error);
         held_done = cycle_count;
       end
       begin
@@ -814,7 +826,7 @@
     fork
       begin
         logic [31:0] unused;
-        u_apb.access(1'b1, 12'(csr_off("SCRUB_INTERVAL")), 32'h0000_4321, 4'hF, 3'b000, unused,
+        apb_access(1'b1, 12'(csr_off("SCRUB_INTERVAL")), 32'h0000_4321, 4'hF, 3'b000, unused,
                      held_error);
       end
       begin
@@ -1283,6 +1295,41 @@
     csr_flush_traffic_round(500, "memory after a second flush-all under traffic");
   endtask
 
+  // every core and the I/O port on shared lines while flush-all runs
+  task automatic test_flush_io_traffic();
+    longint start;
+    longint done;
+    csr_mnt_traffic_setup(256);
+    io_regions(4, 16, 1'b0);
+    for (int core = 0; core < CORES; core++) begin
+      issue_pct[core] = 100;
+      snoop_ready_pct[core] = 90;
+      grant_ready_pct[core] = 90;
+    end
+    u_io.id_count = 6;
+    u_io.issue_pct = 40;
+    u_io.long_pct = 10;
+    u_io.random_on = 1'b1;
+    run_cycles(3000);
+
+    csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+    csr_flush_start(start);
+    csr_flush_wait(start, 400_000, done);
+    if (done >= 0) $display("FLUSH under core and I/O traffic done in %0d cycles", done - start);
+    u_io.random_on = 1'b0;
+    random_all(1'b0);
+    io_wait(32);
+    for (int index = 0; index < yl2_ref_line_count(); index++) begin
+      logic [47:0] addr;
+      addr = {42'(yl2_ref_line_at(index)), 6'd0};
+      yl2_ref_window_final(longint'(addr[47:6]), csr_memory_data(addr), csr_memory_poison(addr), start,
+                           "memory after flush-all under core and I/O traffic");
+    end
+    csr_write("IRQ_ENABLE", 32'h0);
+    check_inclusion("flush-all under core and I/O traffic");
+    u_io.report();
+  endtask
+
   // reset in the middle of a flush under traffic
   task automatic test_flush_reset();
     longint start;
@@ -1383,7 +1430,7 @@
     csr_double_error(first, 1, 5, way);
     start = cycle_count;
     push(0, CMD_LOAD, first);
-    wait_idle(20);
+    csr_wait_grant(0, first[47:6], start);
     if (!csr_find_grant(0, first[47:6], start, grant) || grant.poison != 2'b10)
       csr_fail(first, "load of a word with two flipped bits not poisoned on beat 1 alone");
     csr_expect_log(CSR_LOG_DATA, 2, way, 1, first, 1'b1, csr_set(first), 0, "first data error");
@@ -1658,7 +1705,7 @@
       longint start;
       start = cycle_count;
       push(6, CMD_LOAD, lines[2]);
-      wait_idle(20);
+      csr_wait_grant(6, lines[2][47:6], start);
       if (!csr_find_grant(6, lines[2][47:6], start, grant) || grant.poison != 2'b10)
         csr_fail(lines[2], "line scrubbed with two flipped bits not read poisoned on beat 1");
     end
@@ -1679,7 +1726,11 @@
     logic [CSR_WORD_BITS-1:0] far_bad;
     longint distance;
     longint expected;
+    bit traffic[CORES];
 
+    // the set-up and the flips need idle ports, so the random traffic pauses until the scrub starts
+    for (int core = 0; core < CORES; core++) traffic[core] = random_on[core];
+    random_all(1'b0);
     near_set = 4;
     far_set = 4 + SETS / 2;
     near = csr_address(1, near_set);
@@ -1694,6 +1745,7 @@
     csr_flip_data(far, 0, 1, 4);
     near_bad = csr_data_word(near, 0, 1);
     far_bad = csr_data_word(far, 0, 1);
+    for (int core = 0; core < CORES; core++) random_on[core] = traffic[core];
     csr_write("SCRUB_INTERVAL", 32'(interval));
     csr_write("SCRUB_CTRL", 32'h1);
     near_cycle = -1;
@@ -1997,7 +2049,7 @@
       logic [47:0] fresh;
       fresh = csr_address(0, 20);
       push(2 + round % 4, CMD_LOAD, fresh);
-      wait_idle(8);
+      wait_idle(16);
       if (dir_lookup(fresh[47:6], way, dir) && way == broken[0])
         csr_fail(fresh, $sformatf("line allocated in way %0d, out of use", way));
       push(2 + round % 4, CMD_EVICT, fresh);
@@ -2025,7 +2077,7 @@
         logic [47:0] fresh;
         fresh = csr_address(1, 21);
         push(0, CMD_LOAD, fresh);
-        wait_idle(8);
+        wait_idle(16);
         if (!dir_lookup(fresh[47:6], way, dir))
           csr_fail(fresh, "class with every allowed way out of use did not allocate");
         else if (way < 2)
@@ -2051,9 +2103,11 @@
       last_way = -1;
       for (int round = 0; round < 6; round++) begin
         logic [47:0] fresh;
+        longint since;
         fresh = csr_address(2, 22);
+        since = cycle_count;
         push(3, CMD_LOAD, fresh);
-        wait_idle(8);
+        csr_wait_grant(3, fresh[47:6], since);
         if (!dir_lookup(fresh[47:6], way, dir))
           csr_fail(fresh, "set with every tag word broken took no line");
         else if (round > 0 && last_way >= 0 && way != last_way)
@@ -2201,6 +2255,7 @@
   `TB_TEST(flush_idle, test_flush_idle())
   `TB_TEST(flush_traffic, test_flush_traffic())
   `TB_TEST(flush_reset, test_flush_reset())
+  `TB_TEST(flush_io_traffic, test_flush_io_traffic())
   `TB_TEST(scrub_errors, test_scrub_errors())
   `TB_TEST(scrub_rate, test_scrub_rate())
   `TB_TEST(scrub_fatal, test_scrub_fatal())

@@ -6,6 +6,12 @@
   localparam int ERR_WORD_BITS = 39;
   localparam int ERR_STUCK_CYCLES = 400;
 
+  // event numbers of the counters
+  localparam int ERR_EVENTS = 15;
+  localparam int ERR_EVENT_TAG_CORRECTED = 9;
+  localparam int ERR_EVENT_STATE_CORRECTED = 11;
+  localparam int ERR_EVENT_DATA_CORRECTED = 13;
+
   typedef struct {
     int bank;
     int kind;
@@ -47,15 +53,27 @@
 
   // corrected errors are counted, not logged, so they are taken from the event counts
   // without an address, and checks of corrected kinds match the bank alone
+  function automatic int err_event_increment(input logic [44:0] counts, input int event_index);
+    int width;
+    int total;
+    width = $bits(counts) / ERR_EVENTS;
+    total = 0;
+    for (int position = 0; position < width; position++)
+      if (counts[event_index*width+position]) total += 1 << position;
+    return total;
+  endfunction
+
   function automatic void err_watch_counts(input int bank, input logic [44:0] counts);
     err_event_t event_entry;
     event_entry.bank = bank;
     event_entry.addr = '0;
     event_entry.cycle = cycle_count;
     event_entry.kind = ERR_DIR_CORRECTED;
-    repeat (int'(counts[9*3+:3]) + int'(counts[11*3+:3])) err_events.push_back(event_entry);
+    repeat (err_event_increment(counts, ERR_EVENT_TAG_CORRECTED) +
+            err_event_increment(counts, ERR_EVENT_STATE_CORRECTED))
+      err_events.push_back(event_entry);
     event_entry.kind = ERR_DATA_CORRECTED;
-    repeat (int'(counts[13*3+:3])) err_events.push_back(event_entry);
+    repeat (err_event_increment(counts, ERR_EVENT_DATA_CORRECTED)) err_events.push_back(event_entry);
   endfunction
 
   function automatic bit err_corrected(input int kind);

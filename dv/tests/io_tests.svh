@@ -125,8 +125,8 @@
         what = $sformatf("I/O read, set-up %0d, shape %0d", setup, shape);
         setup_line(addr, setup);
         owner = io_l1_data(1, addr[47:6]);
-        if (shape == 0) serial = u_io.push_read(setup, addr, 1, 5, IO_INCR);
-        else serial = u_io.push_read(setup, addr + 48'd36, 7, 2, IO_WRAP);
+        if (shape == 0) serial = io_push_read(setup, addr, 1, 5, IO_INCR);
+        else serial = io_push_read(setup, addr + 48'd36, 7, 2, IO_WRAP);
         io_wait(20);
 
         case (setup)
@@ -158,7 +158,7 @@
         // the line once more from a core, and from the I/O port after the core
         push(3, CMD_READ_UNCACHED, addr);
         wait_idle(20);
-        void'(u_io.push_read(0, addr, 0, 5, IO_INCR));
+        void'(io_push_read(0, addr, 0, 5, IO_INCR));
         io_wait(20);
       end
 
@@ -166,7 +166,7 @@
     begin
       logic [47:0] base;
       base = io_page();
-      void'(u_io.push_read(2, base + 48'd20, 63, 4, IO_INCR));
+      void'(io_push_read(2, base + 48'd20, 63, 4, IO_INCR));
       io_wait(20);
       for (int line = 0; line < 17; line++)
         io_expect_absent(base + 48'(64 * line), "I/O read miss over 17 lines");
@@ -179,7 +179,7 @@
     int serial;
     check_dir(addr, 8'b0, NONE, 1, what);
     for (int core = 0; core < CORES; core++) io_expect_l1(core, addr, ST_I, what);
-    serial = u_io.push_read(1, addr, 1, 5, IO_INCR);
+    serial = io_push_read(1, addr, 1, 5, IO_INCR);
     io_wait(20);
     io_expect_line(serial, addr, expected, what);
   endtask
@@ -189,11 +189,12 @@
     logic [511:0] bytes;
     logic [63:0] mask;
     value = prior;
-    if (u_io.line_count(serial) == 0) return value;
-    bytes = u_io.line_bytes(serial, 0);
-    mask = u_io.line_mask(serial, 0);
-    for (int offset = 0; offset < 64; offset++)
-    if (mask[offset]) value[8*offset+:8] = bytes[8*offset+:8];
+    for (int index = 0; index < u_io.line_count(serial); index++) begin
+      bytes = u_io.line_bytes(serial, index);
+      mask = u_io.line_mask(serial, index);
+      for (int offset = 0; offset < 64; offset++)
+      if (mask[offset]) value[8*offset+:8] = bytes[8*offset+:8];
+    end
     return value;
   endfunction
 
@@ -226,9 +227,9 @@
         end
         if (setup == SETUP_OWNER_M) prior = io_l1_data(1, addr[47:6]);
         case (kind)
-          0: serial = u_io.push_write(kind, addr, 1, 5, IO_INCR, IO_STRB_FULL);
-          1: serial = u_io.push_write(kind, addr, 1, 5, IO_INCR, IO_STRB_RANDOM);
-          default: serial = u_io.push_write(kind, addr + 48'd3, 20, 1, IO_INCR, IO_STRB_RANDOM);
+          0: serial = io_push_write(kind, addr, 1, 5, IO_INCR, IO_STRB_FULL);
+          1: serial = io_push_write(kind, addr, 1, 5, IO_INCR, IO_STRB_RANDOM);
+          default: serial = io_push_write(kind, addr + 48'd3, 20, 1, IO_INCR, IO_STRB_RANDOM);
         endcase
         io_wait(20);
         io_expect_written(addr, io_merge(prior, serial), what);
@@ -246,9 +247,9 @@
       wait_idle(20);
       owner = io_l1_data(1 + round % 3, addr[47:6]);
       case (round % 3)
-        0: serial = u_io.push_write(4, addr + 48'd8, 3, 3, IO_INCR, IO_STRB_RANDOM);
-        1: serial = u_io.push_write(4, addr + 48'd32, 1, 5, IO_WRAP, IO_STRB_RANDOM);
-        default: serial = u_io.push_write(4, addr + 48'd17, 6, 0, IO_FIXED, IO_STRB_FULL);
+        0: serial = io_push_write(4, addr + 48'd8, 3, 3, IO_INCR, IO_STRB_RANDOM);
+        1: serial = io_push_write(4, addr + 48'd32, 1, 5, IO_WRAP, IO_STRB_RANDOM);
+        default: serial = io_push_write(4, addr + 48'd17, 6, 0, IO_FIXED, IO_STRB_FULL);
       endcase
       io_wait(20);
       io_expect_l1(1 + round % 3, addr, ST_I, "owner after a partial I/O write");
@@ -281,9 +282,9 @@
             if (u_io.is_illegal(addr, 8'(len), 3'(sizes[size]), 2'(burst))) continue;
             used.push_back(addr);
             id = (burst * 7 + length + size) % 16;
-            void'(u_io.push_write(id, addr, len, sizes[size], 2'(burst), IO_STRB_RANDOM));
-            void'(u_io.push_read(id, addr, len, sizes[size], 2'(burst)));
-            void'(u_io.push_read((id + 1) % 16, {addr[47:6], 6'd0}, 3, 5, IO_INCR));
+            void'(io_push_write(id, addr, len, sizes[size], 2'(burst), IO_STRB_RANDOM));
+            void'(io_push_read(id, addr, len, sizes[size], 2'(burst)));
+            void'(io_push_read((id + 1) % 16, {addr[47:6], 6'd0}, 3, 5, IO_INCR));
             if (length % 2 == 0) io_wait(4);
           end
     io_wait(20);
@@ -311,7 +312,7 @@
       logic [47:0] page;
       page = io_page();
       for (int line = 1; line < 4; line++)
-        void'(u_io.push_write(round % 4, page + 48'(64 * line), 1, 5, IO_INCR, IO_STRB_FULL));
+        void'(io_push_write(round % 4, page + 48'(64 * line), 1, 5, IO_INCR, IO_STRB_FULL));
       io_wait(8);
       for (int id = 0; id < 4; id++) begin
         int hit;
@@ -320,10 +321,10 @@
         hit = 64 * (1 + id % 3);
         miss = 1024 + 256 * id + 9;
         other = 64 * (1 + (id + 1) % 3);
-        void'(u_io.push_read(id, page + 48'(id), 0, 0, IO_INCR));
-        void'(u_io.push_read(id, page + 48'(hit), 1, 5, IO_INCR));
-        void'(u_io.push_write(id, page + 48'(miss), 0, 2, IO_INCR, IO_STRB_FULL));
-        void'(u_io.push_write(id, page + 48'(other), 1, 5, IO_WRAP, IO_STRB_RANDOM));
+        void'(io_push_read(id, page + 48'(id), 0, 0, IO_INCR));
+        void'(io_push_read(id, page + 48'(hit), 1, 5, IO_INCR));
+        void'(io_push_write(id, page + 48'(miss), 0, 2, IO_INCR, IO_STRB_FULL));
+        void'(io_push_write(id, page + 48'(other), 1, 5, IO_WRAP, IO_STRB_RANDOM));
       end
       io_wait(8);
     end
@@ -353,8 +354,8 @@
     page = io_page();
     next = io_page();
     for (int line = 0; line < 4; line++) begin
-      void'(u_io.push_write(0, page + 48'h40 * 48'(line), 1, 5, IO_INCR, IO_STRB_FULL));
-      void'(u_io.push_write(0, page + 48'hFC0 - 48'h40 * 48'(line), 1, 5, IO_INCR, IO_STRB_FULL));
+      void'(io_push_write(0, page + 48'h40 * 48'(line), 1, 5, IO_INCR, IO_STRB_FULL));
+      void'(io_push_write(0, page + 48'hFC0 - 48'h40 * 48'(line), 1, 5, IO_INCR, IO_STRB_FULL));
     end
     io_wait(20);
 
@@ -379,18 +380,18 @@
           yl2_ref_fail(8, longint'(addr), $sformatf("illegal burst %0d not seen as illegal", kind));
 
         // a legal read of the same ID on either side keeps its place
-        void'(u_io.push_read(5, page, 1, 5, IO_INCR));
-        if (write != 0) serial.push_back(u_io.push_write(5, addr, len, size, burst, IO_STRB_FULL));
-        else serial.push_back(u_io.push_read(5, addr, len, size, burst));
-        void'(u_io.push_write(5, page + 48'h100 + 48'(kind * 64), 0, 3, IO_INCR, IO_STRB_FULL));
+        void'(io_push_read(5, page, 1, 5, IO_INCR));
+        if (write != 0) serial.push_back(io_push_write(5, addr, len, size, burst, IO_STRB_FULL));
+        else serial.push_back(io_push_read(5, addr, len, size, burst));
+        void'(io_push_write(5, page + 48'h100 + 48'(kind * 64), 0, 3, IO_INCR, IO_STRB_FULL));
         io_wait(8);
       end
     end
     io_wait(20);
 
     // nothing written, checked by the model on reads of both pages
-    void'(u_io.push_read(6, page, 127, 5, IO_INCR));
-    void'(u_io.push_read(6, next, 3, 5, IO_INCR));
+    void'(io_push_read(6, page, 127, 5, IO_INCR));
+    void'(io_push_read(6, next, 3, 5, IO_INCR));
     io_wait(20);
     foreach (serial[i])
     if (!u_io.is_done(serial[i]))
@@ -436,6 +437,7 @@
       io_checkpoint();
     end
     u_io.random_on = 1'b0;
+    random_all(1'b0);
     io_wait(20);
     u_io.report();
   endtask
@@ -449,7 +451,7 @@
     absent = err_address(1, 13, 0);
     err_poke_beat({absent[47:6], 6'd32}, 1'b1);
     yl2_ref_poison_beats(longint'(absent[47:6]), 'b10);
-    serial = u_io.push_read(3, absent, 1, 5, IO_INCR);
+    serial = io_push_read(3, absent, 1, 5, IO_INCR);
     io_wait(20);
     if (u_io.response(serial, 0) != IO_OKAY || u_io.response(serial, 1) != IO_SLVERR)
       yl2_ref_fail(8, longint'(absent), $sformatf(
@@ -459,7 +461,7 @@
 
     // narrow beats inside and outside the poisoned half, then with the line in the L2
     for (int pass = 0; pass < 2; pass++) begin
-      serial = u_io.push_read(4, absent + 48'd20, 7, 2, IO_INCR);
+      serial = io_push_read(4, absent + 48'd20, 7, 2, IO_INCR);
       io_wait(20);
       for (int beat = 0; beat < 8; beat++) begin
         logic [1:0] want;
@@ -480,7 +482,7 @@
     yl2_ref_poison_beats(longint'(present[47:6]), 'b01);
     push(5, CMD_LOAD, present);
     wait_idle(20);
-    serial = u_io.push_read(7, present, 1, 5, IO_WRAP);
+    serial = io_push_read(7, present, 1, 5, IO_WRAP);
     io_wait(20);
     if (u_io.response(serial, 0) != IO_SLVERR || u_io.response(serial, 1) != IO_OKAY)
       yl2_ref_fail(8, longint'(present), $sformatf(
@@ -496,12 +498,12 @@
     wait_idle(20);
     for (int burst = 0; burst < 3; burst++)
       for (int size = 0; size < 7; size += 2) begin
-        void'(u_io.push_write(burst + size, page + 48'(64 * size), burst == 2 ? 3 : 9, size,
+        void'(io_push_write(burst + size, page + 48'(64 * size), burst == 2 ? 3 : 9, size,
                               2'(burst), IO_STRB_FULL));
-        void'(u_io.push_read(burst + size, page + 48'(64 * size), burst == 2 ? 3 : 9, size,
+        void'(io_push_read(burst + size, page + 48'(64 * size), burst == 2 ? 3 : 9, size,
                              2'(burst)));
       end
-    void'(u_io.push_write(3, page + 48'hFE0, 1, 5, IO_INCR, IO_STRB_FULL));
+    void'(io_push_write(3, page + 48'hFE0, 1, 5, IO_INCR, IO_STRB_FULL));
     io_wait(20);
     for (int line = 0; line < 16; line++) push(line % CORES, CMD_READ_UNCACHED, page + 48'(64 * line));
     wait_idle(20);
@@ -554,6 +556,7 @@
     u_io.random_on = 1'b1;
     run_cycles(15000);
     u_io.random_on = 1'b0;
+    random_all(1'b0);
     io_wait(20);
     u_io.report();
   endtask
@@ -582,8 +585,8 @@
     u_io.ar_pct = 100;
     u_io.aw_pct = 100;
     u_io.w_pct = 100;
-    write_serial = u_io.push_write(1, addr, 1, 5, IO_INCR, IO_STRB_RANDOM);
-    read_serial = u_io.push_read(2, addr + 48'h40, 1, 5, IO_INCR);
+    write_serial = io_push_write(1, addr, 1, 5, IO_INCR, IO_STRB_RANDOM);
+    read_serial = io_push_read(2, addr + 48'h40, 1, 5, IO_INCR);
     for (int core = 0; core < CORES; core++)
       push(core, CMD_LOAD, address(core % BANKS, (core * 11 + 1) % SETS, 700 + longint'(core), core));
     io_first_arready = -1;
@@ -605,7 +608,7 @@
       yl2_ref_fail(8, longint'(addr), "arready before the initialization walk could have ended");
 
     // the write is visible, the read was served normally
-    line_serial = u_io.push_read(3, addr, 1, 5, IO_INCR);
+    line_serial = io_push_read(3, addr, 1, 5, IO_INCR);
     io_wait(20);
     io_expect_line(line_serial, addr, io_merge(io_memory_line(addr), write_serial),
                    "line written by the first I/O write after the walk");
@@ -632,7 +635,7 @@
     longint read_bytes;
     for (int page = 0; page < PAGES; page++) begin
       pages[page] = io_page();
-      void'(u_io.push_write(page, pages[page], 127, 5, IO_INCR, IO_STRB_FULL));
+      void'(io_push_write(page, pages[page], 127, 5, IO_INCR, IO_STRB_FULL));
     end
     io_wait(20);
     u_io.ar_pct = 100;
@@ -644,7 +647,7 @@
     u_io.clear_stats();
     start = cycle_count;
     for (int burst = 0; burst < 32; burst++)
-      serials.push_back(u_io.push_read(burst % 4, pages[burst % PAGES], 127, 5, IO_INCR));
+      serials.push_back(io_push_read(burst % 4, pages[burst % PAGES], 127, 5, IO_INCR));
     io_wait(1);
     cycles = io_last_done(serials) - start;
     read_rate = real'(u_io.r_bytes) / real'(cycles);
@@ -654,7 +657,7 @@
     serials.delete();
     start = cycle_count;
     for (int burst = 0; burst < 32; burst++)
-      serials.push_back(u_io.push_write(burst % 4, pages[burst % PAGES], 127, 5, IO_INCR,
+      serials.push_back(io_push_write(burst % 4, pages[burst % PAGES], 127, 5, IO_INCR,
                                         IO_STRB_FULL));
     io_wait(1);
     cycles = io_last_done(serials) - start;
