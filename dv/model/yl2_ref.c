@@ -530,7 +530,10 @@ static int values_at(const word_state_t *state, uint64_t t, word_t *out) {
   int count = 0;
   for (int i = 0; i < state->count && count < CANDIDATES; i++) {
     const version_t *version = &state->history[i];
-    if (version->added <= t && (version->removed == NEVER || version->removed > t))
+    // a value seen by a grant and overwritten by a store in the same cycle held at that point
+    if (version->added <= t &&
+        (version->removed == NEVER || version->removed > t ||
+         (version->removed == t && version->added == t)))
       out[count++] = version->word;
   }
   return count;
@@ -711,10 +714,25 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
   entry->recent_next = (entry->recent_next + 1) % RECENT;
 
   // a granted atomic is a write of its result to its own bytes
+  word_t late = {0, 0};
+  int late_valid = 0;
   if (granted->opcode == OPC_ATOMIC) {
     int word = granted->amo_word;
     word_t result = op_apply(granted, word, old[word]);
-    if (word_equal(result, old[word])) return;
+
+    // Writes granted inside the Atomic's window whose bytes its old value lacks were performed
+    // after it, so they also land on its result, in their grant order.
+    late = result;
+    for (int k = 0; k < RECENT - 1; k++) {
+      const recent_t *other = &entry->recent[(entry->recent_next + k) % RECENT];
+      if (!other->op.used || other->op.opcode != OPC_WRITE_UNCACHED) continue;
+      if (other->granted <= granted->issued || other->granted >= now) continue;
+      if (!op_touches(&other->op, word)) continue;
+      if (word_equal(op_apply(&other->op, word, old[word]), old[word])) continue;
+      late = op_apply(&other->op, word, late);
+      late_valid = 1;
+    }
+    if (word_equal(result, old[word]) && !late_valid) return;
     write.opcode = OPC_WRITE_UNCACHED;
     memset(write.mask, 0, sizeof write.mask);
     write.mask[word] = granted->amo_size ? 0xFF : (uint8_t)(0x0F << (4 * granted->amo_half));
@@ -753,6 +771,16 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
         for (int j = 0; j < next_count; j++) present |= word_equal(next[j], value);
         if (!present) next[next_count++] = value;
       }
+    if (late_valid && word == granted->amo_word && next_count < 2 * HISTORY) {
+      int present = 0;
+      for (int j = 0; j < next_count; j++) present |= word_equal(next[j], late);
+      // first, so the candidate limit cannot drop it
+      if (!present) {
+        for (int j = next_count; j > 0; j--) next[j] = next[j - 1];
+        next[0] = late;
+        next_count++;
+      }
+    }
     set_current(state, next, next_count);
   }
 }
