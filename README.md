@@ -45,7 +45,7 @@ protocol models `doc/protocol_model.rst` and the design review
 - RISC-V A-extension atomics at the L2.
 - I/O-coherent AXI4 slave (`yl2_iop`): INCR, WRAP and FIXED bursts, narrow and
   unaligned transfers, 8 read and 8 write transactions and 16 line requests of
-  each kind in flight, responses in order.
+  each kind in flight, same-ID responses in order.
 - Per-core stride and stream prefetcher (`yl2_pref`) issuing into the L2 at the
   lowest priority, throttled by each bank's miss-entry occupancy.
 - APB registers (`yl2_csr`): identification, class map and way masks,
@@ -60,7 +60,8 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make lint` | Verilator `-Wall` and slang on the default build and with all four options left out |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or multiply driven net |
 | `make test` | unit testbenches (`dv/unit/*/run.sh`) and the top-level suite (`dv/tb/run.sh`, list in `dv/tests/list.txt`), side by side |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their unit tests |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` whose test is a unit testbench |
+| `make mutants-top` | the rows whose test is a top-level run, one whole-block build each (not in CI) |
 | `make soak` | long random runs of `dv/tests/soak.txt` (not in CI) |
 | `make model` | the Murphi models with rumur (not in CI) |
 | `make synth` | full-design synthesis for ASAP7 and timing at 2,353 ps (not in CI, see below) |
@@ -69,18 +70,27 @@ The test command is `make lint test elab mutants MUTANT_JOBS=4`, which
 `.ci/run` runs. It needs Verilator 5.052, slang, Yosys with `read_slang`,
 Icarus Verilog and a C compiler. The top-level suite builds four
 configurations (the default build and the build with all four options left
-out, each at 512 and at 32 sets) once each.
+out, each at 512 and at 32 sets) once each, about 900 CPU-seconds of
+compilation per configuration.
 
 ## Measured results
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.9 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.5 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 10 cycles | `make test`, `perf_hit_latency` |
-| streaming misses, 60-cycle memory, R channel busy per bank | 85% | 58.5% to 59.7% (entries in use 22.4 to 23.2 average, 32 peak), with no dirty victims | `make test`, `perf_stream` |
-| idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,598 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
+| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 54.0% to 54.5%, writebacks 53% of reads | `make test`, `perf_stream` |
+| idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,596 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
-| `.ci/run` on a fresh clone, eight cores | 10 minutes | 53 minutes, of which 7 went to a `scrub_rate` run since limited to 200,000 cycles | `.ci/run` |
+| demand misses of 512 loads at a stride of two lines from one core | fewer with the prefetcher on | 512 off, 48 on | `make test`, `pref_stride` |
+| `.ci/run` on a fresh clone, eight cores | 10 minutes | 49 minutes (lint, test, elab, mutants) | `.ci/run` |
+| `.ci/run` on a fresh clone, two cores | 45 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
+
+In `perf_stream` a miss lives 72 cycles from allocation to retirement (AR two
+cycles after allocation, first R beat 62.6 cycles after AR, retirement 6.3
+cycles after the last beat). The 16 writeback entries are the limit: each is
+held about 70 cycles against a 60-cycle write response, and about 1,500
+misses per bank in the 8,000-cycle window parked for a free writeback entry.
 
 ## Known issues
 
@@ -89,58 +99,45 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, 16 of 77):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 5 of 88):
 
-- `flush_traffic` (seed 1 at 512 sets, seed 2 at 32 sets) and `flush_reset`
-  (both seeds): flush-all under traffic loses stores or returns stale data,
-  and once grants E while another core holds the line. Flush-all is correct
-  when idle (`flush_idle`), but not yet under traffic.
-- `io_random` (seeds 1 and 2), `io_random_small` (seeds 1 and 2) and
-  `io_reset_mid_burst`: core reads return data that is not the latest write
-  while the I/O port writes the same lines. Not yet traced to the port, the
-  bank or the reference model.
-- `csr_err_log`: a word with two flipped bits is not returned poisoned on its
-  beat and the error log stays empty. Not yet traced.
-- `scrub_errors` (both seeds): a line scrubbed with two flipped bits is not
-  read back poisoned.
-- `scrub_rate`: stops at its 200,000-cycle watchdog before the first interval
-  round ends. The round waits for idle ports while its own random traffic may
-  still run, so the fault may be in the test. Not yet traced.
-- `part_retire` (default and options-off builds): once every tag word of a
-  set is broken, a miss to the set takes no line, although the last
-  in-service way must stay in use.
-- `perf_stream`: the streaming target is missed (below).
-
-The previously listed `random_small` seed 2 and `reset_mid_traffic` seed 1
-pass with the reference model that places a read at one point of its line's
-order. Their earlier failures were not traced further.
+- `perf_stream`: the streaming target is missed after the second design
+  attempt. The best figure is 54.0% to 54.5% R busy per bank with half the
+  victims dirty. Misses with dirty victims park for a free writeback entry,
+  and a parked miss holds its core's request slot, so the cores stall behind
+  it. Separating the AXI write IDs from the writeback entries, or more
+  entries, is the next step; neither is built.
+- `csr_err_log`: after four data errors in one cycle the log is cleared, and
+  the bank's lost-event flag for the errors it could not hold reaches the log
+  only after the clear, so the next logged error carries the overflow bit.
+  The overflow should have been set before the clear.
+- `same_set_same_cycle`, `victim_line_behind` (skew 0) and `lost_wake_sweep`:
+  these directed tests of the protocol model counterexamples do not yet reach
+  the timing they need (two requests entering a bank in one cycle, 32 reads
+  outstanding in one bank), so they fail before checking the design.
 
 Targets and features not yet met:
 
-- Streaming misses: R busy is 58.5% to 59.7% per bank against 85%, lower than
-  the 70.3% measured before the fill credits, the completion write bound and
-  the prefetcher went in. The test's prefill still leaves no victim dirty, so
-  the half-dirty condition is not exercised, and the test does not yet check
-  that writebacks are 45% to 55% of the reads.
-- `make synth` has not completed. The one run was stopped after 70 minutes in
-  Yosys on a machine out of memory, so there is no cell count, area or slack,
-  and the timing script has never run. `make pnr` does not exist yet.
-- The prefetcher has its own testbench (`dv/unit/pref`) but no top-level test
-  yet: no strided-stream miss count with the prefetcher on and off, no
-  throttle check under streaming misses, no random run that checks values with
-  prefetching on.
-- The mutant table has no rows for `yl2_data`, `yl2_xbar`, `yl2_cport`, the
-  top level, `yl2_iop`, `yl2_pref` or `yl2_csr`. The tag pipeline rows now run
-  against the lookup bench, which took over the cases of the deleted tag
-  pipeline smoke bench. m02 survives it and is listed in
-  `dv/mutants/open.txt` with m06 and m16. The line of m27 is gone from
-  `yl2_mshr.v`, and the row is still in the table.
-- The Murphi counterexamples are not yet directed tests at the top level, and
-  the coverage, formal and `make pnr` targets do not exist.
+- Streaming misses: 54% against 85% (above).
+- `make synth` has not completed. With hierarchical mapping the Yosys run
+  reaches technology mapping after 38 minutes at a 4.4 GB peak, and abc then
+  maps about 209 kept modules one at a time on one core, which takes hours.
+  There is no cell count, area or slack yet, and the timing script has run
+  only on a small hand-written netlist. `make pnr` does not exist yet.
+- The mutant rows of the top level, `yl2_iop` and `yl2_csr` (m37 to m40, m43,
+  m44) name top-level tests and run only under `make mutants-top`, which has
+  not been run. m37's line is live only with `PREF_EN = 0` while its test
+  uses the default build, so it will survive. Open survivors are listed in
+  `dv/mutants/open.txt` (m02, m06, m16, m36). The rows moved from the deleted
+  smoke bench to the miss bench are all killed there. eqy found m06 not equivalent;
+  for m16 it proved every partition it reached and timed out on one; for m02
+  it did not finish.
+- `.ci/run` is above its ten-minute aim on eight cores, and its time on two
+  cores was not measured. At about 900 CPU-seconds per top-level
+  configuration, two cores need about half an hour for the four builds alone.
+- The coverage and formal targets do not exist.
 - The message model with full-line I/O writes took 376 s under load, over its
   five-minute limit, and was not timed on an idle machine.
-- `dv/unit/mshr_smoke` is kept beside `dv/unit/miss`, because its
-  maintenance-entry case has not been moved into the miss bench.
 
 Weaknesses found and not yet fixed:
 
@@ -148,21 +145,31 @@ Weaknesses found and not yet fixed:
   16 cycles under full traffic, so under heavy traffic a walk can take over
   130,000 cycles per bank. It also waits on a way held by a miss entry, which
   steady allocation in that set could hold back.
+- Scrubbing one set takes up to 17 lookups, each guaranteed only once in 16
+  cycles under full traffic, which is longer than the 64-cycle minimum
+  interval. Ticks that arrive during a set's scrub are dropped, so the
+  programmed rate is not kept under full traffic.
 - The completion write bound of 25 cycles and the retirement bound are hand
-  counts, asserted in simulation but not proved. A fill can now wait for a fill
-  buffer credit, so the retirement bound does not hold strictly when all four
-  buffers wait on victim reads.
-- Each bank holds one error event per unit for the log: a newer error of a
-  unit whose hold register is full is counted, but it is not logged and may
-  not set the overflow bit.
-- The I/O port returns R and B in acceptance order for all IDs, so a slow read
-  holds back later reads of other IDs. An all-zero write strobe still sends a
-  WriteUncached with an empty mask.
-- A demand request can wait behind one prefetch transfer that the crossbar has
-  not yet taken, because a presented request cannot be withdrawn.
-- The reference model stores a granted Atomic as a plain write of its result,
-  so it accepts an order that the Atomic's returned value rules out, and it
-  keeps only the last 16 writes of a line for placing a read.
+  counts, asserted in simulation but not proved. A fill can wait for a fill
+  buffer credit, so the retirement bound excludes that wait.
+- A lost error event carries no address, and one that occurred shortly
+  before a clear of the log can set the overflow bit after the clear
+  (`csr_err_log`).
+- The I/O port returns R in acceptance order for all IDs, so a slow read
+  holds back later reads of other IDs. B of different IDs is returned in any
+  order. Answered writes leave the transaction ring in order, so `awready` can
+  be low with fewer than eight writes unanswered.
+- No test shows a prefetch being withdrawn for a demand request at the core
+  port; the crossbar checker allows it only for prefetches.
+- In `pref_throttle` the throttle is checked through the prefetch issued and
+  dropped counts, because a prefetch that passes the throttle can still park
+  and be issued later, and no port shows the occupancy it saw.
+- The reference model stores a granted Atomic as a plain write of its result.
+  It fails two Atomics that return the same old value for bytes they both
+  change, places writes in flight ahead of an Atomic whose old value needs
+  them, and lets writes granted inside an Atomic's window land on its result
+  when its old value lacks their bytes. An I/O write that later writes
+  overwrote may be accepted where a read in between showed it absent.
 - At (21,15), the directory state code, about 2.4% of double errors decode as
   the poison pattern. Both are treated as uncorrectable, so the outcome is the
   same.
@@ -172,6 +179,4 @@ Weaknesses found and not yet fixed:
   model has two cores, and the pipeline model one set and a depth of 30 steps
   (`doc/protocol_model.rst`).
 - Two mutants are waived as equivalent (`dv/mutants/waivers.txt`).
-- A top-level configuration takes 17 to 23 minutes to build with two compile
-  jobs each, so `.ci/run` is far above its ten-minute aim, and its time on two
-  cores was not measured.
+- Nothing has been run at 128 sets.
