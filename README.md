@@ -85,6 +85,8 @@ compilation per configuration.
 | demand misses of 512 loads at a stride of two lines from one core | fewer with the prefetcher on | 512 off, 48 on | `make test`, `pref_stride` |
 | `.ci/run` on a fresh clone, eight cores | 10 minutes | 49 minutes (lint, test, elab, mutants) | `.ci/run` |
 | `.ci/run` on a fresh clone, two cores | 45 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
+| worst negative slack at 2,353 ps, slow corner, no placement | 0 | -34,784 ps (unbuffered fanout, see below) | `make synth` |
+| cells and area of the full design | none stated | 2,236,921 cells, 844 macros, 1,332,420 square micrometres | `make synth` |
 
 In `perf_stream` a miss lives 72 cycles from allocation to retirement (AR two
 cycles after allocation, first R beat 62.6 cycles after AR, retirement 6.3
@@ -119,11 +121,21 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 5 of 88):
 Targets and features not yet met:
 
 - Streaming misses: 54% against 85% (above).
-- `make synth` has not completed. With hierarchical mapping the Yosys run
-  reaches technology mapping after 38 minutes at a 4.4 GB peak, and abc then
-  maps about 209 kept modules one at a time on one core, which takes hours.
-  There is no cell count, area or slack yet, and the timing script has run
-  only on a small hand-written netlist. `make pnr` does not exist yet.
+- `make synth` completed once, on an earlier version of the RTL without the
+  latest tag pipeline, miss entry, error log and I/O port changes. Yosys took
+  2 hours 33 minutes at a 4.9 GB peak. The netlist has 2,236,921 cells and 844
+  macros in 1,332,420 square micrometres. Timed at the slow corner at 2,353 ps
+  with ideal clocks and no placement, the worst negative slack is -34,784 ps
+  (reg2reg, 55,884 failing endpoints; reg2ram -34,468 ps, 17,300 failing;
+  in2out -173 ps, 8 failing; every other group met). The worst paths start
+  at `evict_beat` in `yl2_tagpipe_inq`, a flop that drives about 517 loads
+  through one unbuffered inverter, so most of the figure is unbuffered fanout
+  that a buffering step before timing would remove. That step is not part of
+  `make synth` yet, so the true failing paths are not known. The in2out paths
+  run from one core's request inputs through the crossbar's request lane to
+  another core's `core_req_ready`, a combinational path between ports that a
+  register in the core port would cut. No path has been fixed yet, and `make pnr` does not
+  exist.
 - The mutant rows of the top level, `yl2_iop` and `yl2_csr` (m37 to m40, m43,
   m44) name top-level tests and run only under `make mutants-top`, which has
   not been run. m37's line is live only with `PREF_EN = 0` while its test
