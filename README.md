@@ -83,7 +83,8 @@ compilation per configuration.
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,596 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 512 loads at a stride of two lines from one core | fewer with the prefetcher on | 512 off, 48 on | `make test`, `pref_stride` |
-| `.ci/run` on a fresh clone, eight cores | 10 minutes | 49 minutes (lint, test, elab, mutants) | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 10 minutes | 41 and 49 minutes in two runs (lint, test, elab, mutants) | `.ci/run` |
+| Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states) | `make model` |
 | `.ci/run` on a fresh clone, two cores | 45 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
 | worst negative slack at 2,353 ps, slow corner, no placement | 0 | -34,784 ps (unbuffered fanout, see below) | `make synth` |
 | cells and area of the full design | none stated | 2,236,921 cells, 844 macros, 1,332,420 square micrometres | `make synth` |
@@ -148,8 +149,6 @@ Targets and features not yet met:
   cores was not measured. At about 900 CPU-seconds per top-level
   configuration, two cores need about half an hour for the four builds alone.
 - The coverage and formal targets do not exist.
-- The message model with full-line I/O writes took 376 s under load, over its
-  five-minute limit, and was not timed on an idle machine.
 
 Weaknesses found and not yet fixed:
 
