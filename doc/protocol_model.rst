@@ -175,7 +175,7 @@ The run size is what ``make model`` checks.
      - result
    * - ``yl2_msg``, run size
      - 1,322,305
-     - 376 s on two threads
+     - 53 s on an otherwise idle machine (376 s on two threads under load)
      - no error
    * - ``yl2_msg``, run size before the full-line write was added
      - 1,110,695
@@ -194,8 +194,8 @@ The run size is what ``make model`` checks.
      - stopped after 1,236 s
      - no error up to the stop (out of memory on the shared machine)
    * - ``yl2_pipe``, run size
-     - 27,204,421
-     - 225 s
+     - 33,586,731
+     - 81 s on an otherwise idle machine
      - no error to a depth of 30
    * - ``yl2_pipe``, exhaustive, one set of three lines
      - more than 70,000,000
