@@ -13,12 +13,11 @@ module yl2_bank_err_sva (
     input logic        dt_hold_valid_q,
     input logic [47:0] dt_hold_addr_q,
     input logic [ 7:0] dt_hold_syndrome_q,
-    input logic        dt_lost_q,
     input logic        mm_hold_valid_q,
     input logic [ 3:0] mm_hold_kind_q,
     input logic [47:0] mm_hold_addr_q,
-    input logic        mm_lost_q,
     input logic        bk_err_valid,
+    input logic        bk_err_lost,
     input logic [ 3:0] bk_err_kind,
     input logic [47:0] bk_err_addr,
     input logic [ 2:0] dt_evt_corr,
@@ -28,31 +27,33 @@ module yl2_bank_err_sva (
 
   localparam logic [3:0] KIND_DATA = 4'd1;
   localparam logic [3:0] KIND_FATAL = 4'd3;
-  localparam logic [3:0] KIND_LOST = 4'd6;
   localparam int INC_W = 3;
   localparam int EVENT_DATA_CORR = 13;
   localparam int EVENT_DATA_UNCORR = 14;
 
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (!rst_n);
+  `include "dv/sva/yl2_sva_clocking.svh"
 
-  wire lost_any = dt_lost_q || mm_lost_q;
-  wire lost_turn = !tp_log && !dt_hold_valid_q && !mm_hold_valid_q;
+  wire data_dropped = dt_log && dt_hold_valid_q && tp_log;
+  wire memory_dropped = mm_err_valid && mm_hold_valid_q && (tp_log || dt_hold_valid_q);
 
-  // every logged error is held or flagged
-  data_error_held_or_flagged :
+  // every logged error is held or reported lost
+  data_error_held_or_lost :
   assert property (dt_log |=> (dt_hold_valid_q && dt_hold_addr_q == $past(dt_err_addr) &&
-                               dt_hold_syndrome_q == {1'b0, $past(dt_err_syndrome)}) || dt_lost_q);
-  memory_error_held_or_flagged :
+                               dt_hold_syndrome_q == {1'b0, $past(dt_err_syndrome)}) ||
+                   bk_err_lost);
+  memory_error_held_or_lost :
   assert property (mm_err_valid |=> (mm_hold_valid_q && mm_hold_kind_q == $past(mm_err_kind) &&
-                                     mm_hold_addr_q == $past(mm_err_addr)) || mm_lost_q);
-  data_flag_only_when_full :
-  assert property (!dt_lost_q ##1 dt_lost_q |-> $past(dt_hold_valid_q && tp_log && dt_log));
-  memory_flag_only_when_full :
-  assert property (!mm_lost_q ##1 mm_lost_q |-> $past(mm_hold_valid_q && mm_err_valid));
+                                     mm_hold_addr_q == $past(mm_err_addr)) || bk_err_lost);
+  lost_only_when_full :
+  assert property (bk_err_lost |-> $past(data_dropped || memory_dropped));
+  lost_reported_at_once :
+  assert property (data_dropped || memory_dropped |=> bk_err_lost);
 
-  // send order: fatal, data hold, memory hold, lost flags
+  // a loss travels beside an older error, so the log always has one to overflow
+  lost_beside_event :
+  assert property (bk_err_lost |-> bk_err_valid);
+
+  // send order: fatal, data hold, memory hold
   fatal_sent_at_once :
   assert property (tp_log |=> bk_err_valid && bk_err_kind == $past(tp_err_kind) &&
                    bk_err_addr == $past(tp_err_addr));
@@ -67,15 +68,8 @@ module yl2_bank_err_sva (
   memory_hold_kept :
   assert property ((tp_log || dt_hold_valid_q) && mm_hold_valid_q |=> mm_hold_valid_q &&
                    $stable(mm_hold_kind_q) && $stable(mm_hold_addr_q));
-  lost_flags_sent :
-  assert property (lost_turn && lost_any |=> bk_err_valid && bk_err_kind == KIND_LOST &&
-                   !dt_lost_q && !mm_lost_q);
-  lost_flags_kept :
-  assert property (!lost_turn && dt_lost_q |=> dt_lost_q);
-  lost_memory_flag_kept :
-  assert property (!lost_turn && mm_lost_q |=> mm_lost_q);
   event_has_source :
-  assert property (bk_err_valid |-> $past(tp_log || dt_hold_valid_q || mm_hold_valid_q || lost_any));
+  assert property (bk_err_valid |-> $past(tp_log || dt_hold_valid_q || mm_hold_valid_q));
   fatal_kind_only_from_tagpipe :
   assert property (bk_err_valid && bk_err_kind == KIND_FATAL |-> $past(tp_log));
 
@@ -87,30 +81,4 @@ module yl2_bank_err_sva (
 
 endmodule
 
-bind yl2_bank yl2_bank_err_sva u_bank_err_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .tp_log            (tp_log),
-    .tp_err_kind       (tp_err_kind),
-    .tp_err_addr       (tp_err_addr),
-    .dt_log            (dt_log),
-    .dt_err_addr       (dt_err_addr),
-    .dt_err_syndrome   (dt_err_syndrome),
-    .mm_err_valid      (mm_err_valid),
-    .mm_err_kind       (mm_err_kind),
-    .mm_err_addr       (mm_err_addr),
-    .dt_hold_valid_q   (dt_hold_valid_q),
-    .dt_hold_addr_q    (dt_hold_addr_q),
-    .dt_hold_syndrome_q(dt_hold_syndrome_q),
-    .dt_lost_q         (dt_lost_q),
-    .mm_hold_valid_q   (mm_hold_valid_q),
-    .mm_hold_kind_q    (mm_hold_kind_q),
-    .mm_hold_addr_q    (mm_hold_addr_q),
-    .mm_lost_q         (mm_lost_q),
-    .bk_err_valid      (bk_err_valid),
-    .bk_err_kind       (bk_err_kind),
-    .bk_err_addr       (bk_err_addr),
-    .dt_evt_corr       (dt_evt_corr),
-    .dt_evt_uncorr     (dt_evt_uncorr),
-    .bk_event          (bk_event)
-);
+bind yl2_bank yl2_bank_err_sva u_bank_err_sva (.*);

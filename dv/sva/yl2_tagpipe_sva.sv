@@ -64,7 +64,13 @@ module yl2_tagpipe_sva #(
     input [16*(41-$clog2(SETS))-1:0] row_tag_data_t3,
     input [                    15:0] row_tag_mask_t3,
     input [               16*15-1:0] row_state_data_t3,
-    input [                    15:0] row_state_mask_t3
+    input [                    15:0] row_state_mask_t3,
+    input                            tp_dir_wen,
+    input [        $clog2(SETS)-1:0] tp_dir_waddr,
+    input [                    15:0] tp_dir_tag_wmask,
+    input [16*(41-$clog2(SETS))-1:0] tp_dir_tag_wdata,
+    input [                    15:0] tp_dir_state_wmask,
+    input [               16*15-1:0] tp_dir_state_wdata
 );
 
   localparam TAG_DATA_W = 41 - $clog2(SETS);
@@ -198,6 +204,34 @@ module yl2_tagpipe_sva #(
       a_live_needs_tag :
       assert property (@(posedge clk) disable iff (!rst_n)
           t3_valid && row_state_mask_t3[way] && live |-> tag_valid);
+    end
+  endgenerate
+
+  // The same rule at the array write port, which also carries the completion
+  // writes. A state-only write is checked against a copy of every tag valid bit
+  // written since the initialization walk cleared them.
+  logic [15:0] valid_copy[SETS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int row = 0; row < SETS; row++) valid_copy[row] <= 16'd0;
+    end else if (dir_init_done && tp_dir_wen) begin
+      for (int w = 0; w < 16; w++) begin
+        if (tp_dir_tag_wmask[w])
+          valid_copy[tp_dir_waddr][w] <= tp_dir_tag_wdata[w*TAG_DATA_W+TAG_DATA_W-1];
+      end
+    end
+  end
+
+  generate
+    for (way = 0; way < 16; way = way + 1) begin : g_array_inclusion
+      wire [14:0] state = tp_dir_state_wdata[way*15+:15];
+      wire live = (state[10:3] != 8'd0) || state[14] || state[2];
+      wire tag_valid = tp_dir_tag_wmask[way] ? tp_dir_tag_wdata[way*TAG_DATA_W+TAG_DATA_W-1] :
+          valid_copy[tp_dir_waddr][way];
+      a_live_write_needs_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dir_init_done && tp_dir_wen && tp_dir_state_wmask[way] && live |-> tag_valid);
     end
   endgenerate
 

@@ -52,6 +52,7 @@ module yl2_bank #(
 
     // error events
     output reg        bk_err_valid,
+    output reg        bk_err_lost,
     output reg [ 3:0] bk_err_kind,
     output reg [47:0] bk_err_addr,
     output reg [ 3:0] bk_err_way,
@@ -788,33 +789,32 @@ module yl2_bank #(
   );
 
   // error log events, fatal tag and state errors first
-  // A data or memory error waits in its unit's hold register while the tagpipe
-  // sends. One that finds the register full sets the unit's lost flag, and the
-  // flags go out as one lost event after both registers have drained, so the
-  // log still sees a later error and sets its overflow bit.
+  // An error that finds its hold register full is dropped. It raises
+  // bk_err_lost beside the older event sent in that cycle, so the log sets
+  // overflow at once instead of after the holds drain.
   reg        dt_hold_valid_q;
   reg [47:0] dt_hold_addr_q;
   reg [ 3:0] dt_hold_way_q;
   reg        dt_hold_beat_q;
   reg [ 7:0] dt_hold_syndrome_q;
-  reg        dt_lost_q;
   reg        mm_hold_valid_q;
   reg [ 3:0] mm_hold_kind_q;
   reg [47:0] mm_hold_addr_q;
-  reg        mm_lost_q;
 
   wire [47:0] dt_err_addr = {dt_err_line, dt_err_beat, 5'b00000};
   wire tp_log = tp_err_valid && (tp_err_kind == YL2_ERR_FATAL);
   wire dt_log = dt_err_valid && dt_err_uncorrectable;
   wire dt_hold_sent = !tp_log;
   wire mm_hold_sent = !tp_log && !dt_hold_valid_q;
-  wire lost_sent = !tp_log && !dt_hold_valid_q && !mm_hold_valid_q;
   wire dt_hold_take = dt_log && (!dt_hold_valid_q || dt_hold_sent);
   wire mm_hold_take = mm_err_valid && (!mm_hold_valid_q || mm_hold_sent);
+  wire dt_lost = dt_log && !dt_hold_take;
+  wire mm_lost = mm_err_valid && !mm_hold_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_err_valid       <= 1'b0;
+      bk_err_lost        <= 1'b0;
       bk_err_kind        <= 4'd0;
       bk_err_addr        <= 48'd0;
       bk_err_way         <= 4'd0;
@@ -825,13 +825,12 @@ module yl2_bank #(
       dt_hold_way_q      <= 4'd0;
       dt_hold_beat_q     <= 1'b0;
       dt_hold_syndrome_q <= 8'd0;
-      dt_lost_q          <= 1'b0;
       mm_hold_valid_q    <= 1'b0;
       mm_hold_kind_q     <= 4'd0;
       mm_hold_addr_q     <= 48'd0;
-      mm_lost_q          <= 1'b0;
     end else begin
       bk_err_valid <= 1'b0;
+      bk_err_lost  <= dt_lost || mm_lost;
 
       if (tp_log) begin
         bk_err_valid    <= 1'b1;
@@ -854,13 +853,6 @@ module yl2_bank #(
         bk_err_way      <= 4'd0;
         bk_err_syndrome <= 8'd0;
         bk_err_beat     <= 1'b0;
-      end else if (dt_lost_q || mm_lost_q) begin
-        bk_err_valid    <= 1'b1;
-        bk_err_kind     <= YL2_ERR_LOST;
-        bk_err_addr     <= 48'd0;
-        bk_err_way      <= 4'd0;
-        bk_err_syndrome <= 8'd0;
-        bk_err_beat     <= 1'b0;
       end
 
       // data hold
@@ -880,15 +872,6 @@ module yl2_bank #(
         mm_hold_kind_q  <= mm_err_kind;
         mm_hold_addr_q  <= mm_err_addr;
       end
-
-      // A flag is only set while its hold is full, which keeps lost_sent low
-      // in that cycle, so a loss is never cleared unsent.
-      if (lost_sent) begin
-        dt_lost_q <= 1'b0;
-        mm_lost_q <= 1'b0;
-      end
-      if (dt_log && !dt_hold_take) dt_lost_q <= 1'b1;
-      if (mm_err_valid && !mm_hold_take) mm_lost_q <= 1'b1;
     end
   end
 

@@ -43,6 +43,7 @@ module yl2_csr #(
 
     // errors and events
     input [  3:0] bk_err_valid,
+    input [  3:0] bk_err_lost,
     input [ 15:0] bk_err_kind,
     input [191:0] bk_err_addr,
     input [ 15:0] bk_err_way,
@@ -535,6 +536,7 @@ module yl2_csr #(
       .clk               (clk),
       .rst_n             (rst_n),
       .bk_err_valid      (bk_err_valid),
+      .bk_err_lost       (bk_err_lost),
       .bk_err_kind       (bk_err_kind),
       .bk_err_addr       (bk_err_addr),
       .bk_err_way        (bk_err_way),

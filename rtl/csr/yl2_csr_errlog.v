@@ -4,6 +4,7 @@ module yl2_csr_errlog #(
     input              clk,
     input              rst_n,
     input      [  3:0] bk_err_valid,
+    input      [  3:0] bk_err_lost,
     input      [ 15:0] bk_err_kind,
     input      [191:0] bk_err_addr,
     input      [ 15:0] bk_err_way,
@@ -49,7 +50,6 @@ module yl2_csr_errlog #(
   wire [           YL2_BANKS-1:0] is_fatal;
   wire [           YL2_BANKS-1:0] is_read_response;
   wire [           YL2_BANKS-1:0] is_write_response;
-  wire [           YL2_BANKS-1:0] is_lost;
 
   genvar b;
   generate
@@ -59,7 +59,6 @@ module yl2_csr_errlog #(
       assign is_fatal[b] = kind == YL2_ERR_FATAL;
       assign is_read_response[b] = kind == YL2_ERR_READ_RESP;
       assign is_write_response[b] = kind == YL2_ERR_WRITE_RESP;
-      assign is_lost[b] = bk_err_valid[b] && (kind == YL2_ERR_LOST);
       assign loggable[b] = bk_err_valid[b] &&
           (is_data[b] || is_fatal[b] || is_read_response[b] || is_write_response[b]);
     end
@@ -76,7 +75,7 @@ module yl2_csr_errlog #(
       event_beat_q     <= {YL2_BANKS{1'b0}};
     end else begin
       event_valid_q    <= loggable;
-      event_lost_q     <= is_lost;
+      event_lost_q     <= bk_err_lost;
       event_kind_q     <= bk_err_kind;
       event_addr_q     <= bk_err_addr;
       event_way_q      <= bk_err_way;
@@ -99,9 +98,9 @@ module yl2_csr_errlog #(
   wire several_events = (event_valid_q & (event_valid_q - 4'd1)) != 4'd0;
   wire log_open = !log_valid || clear;
 
-  // A lost event stands for an error that came after one the bank has already
-  // sent, so it only counts as overflow while that one is still in the log.
-  wire lost_overflow = (|event_lost_q) && !log_open;
+  // A bank raises its lost flag only beside an event of its own, so a lost error
+  // always finds the log holding or taking an older one and counts as overflow.
+  wire any_lost = |event_lost_q;
 
   // a clear in the cycle of a new error empties the log first, so that error is kept
   always @(posedge clk or negedge rst_n) begin
@@ -127,14 +126,14 @@ module yl2_csr_errlog #(
       end
       if (any_event && log_open) begin
         log_valid    <= 1'b1;
-        log_overflow <= several_events;
+        log_overflow <= several_events || any_lost;
         log_kind     <= event_kind_q[first_bank*KIND_W+:KIND_W];
         log_bank     <= first_bank;
         log_way      <= event_way_q[first_bank*YL2_WAY_W+:YL2_WAY_W];
         log_beat     <= event_beat_q[first_bank];
         log_syndrome <= event_syndrome_q[first_bank*SYNDROME_W+:SYNDROME_W];
         log_addr     <= event_addr_q[first_bank*YL2_ADDR_W+:YL2_ADDR_W];
-      end else if (any_event || lost_overflow) begin
+      end else if (any_event) begin
         log_overflow <= 1'b1;
       end
     end
@@ -160,7 +159,7 @@ module yl2_csr_errlog #(
   assign hit_fatal          = |staged_fatal;
   assign hit_read_response  = |staged_read_response;
   assign hit_write_response = |staged_write_response;
-  assign hit_overflow       = (any_event && (!log_open || several_events)) || lost_overflow;
+  assign hit_overflow       = any_event && (!log_open || several_events || any_lost);
 
   assign log_set            = log_addr[SET_LSB+:SET_FIELD_W] & SET_MASK;
 

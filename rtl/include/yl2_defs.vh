@@ -151,7 +151,6 @@ localparam [3:0] YL2_ERR_DIR_CORR = 4'd2;
 localparam [3:0] YL2_ERR_FATAL = 4'd3;
 localparam [3:0] YL2_ERR_WRITE_RESP = 4'd4;
 localparam [3:0] YL2_ERR_READ_RESP = 4'd5;
-localparam [3:0] YL2_ERR_LOST = 4'd6;
 
 // prefetcher
 localparam YL2_PF_ENTRIES = 8;

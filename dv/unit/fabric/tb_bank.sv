@@ -43,6 +43,7 @@ module yl2_bank #(
     input        [ 17:0] cfg_class_of_src,
     input        [ 63:0] cfg_way_mask,
     output logic         bk_err_valid,
+    output logic         bk_err_lost,
     output logic [  3:0] bk_err_kind,
     output logic [ 47:0] bk_err_addr,
     output logic [  3:0] bk_err_way,
@@ -130,6 +131,7 @@ module yl2_bank #(
 
   assign bk_mshr_busy = '0;
   assign bk_err_valid = 1'b0;
+  assign bk_err_lost = 1'b0;
   assign bk_err_kind = '0;
   assign bk_err_addr = '0;
   assign bk_err_way = '0;

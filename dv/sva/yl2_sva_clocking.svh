@@ -1,0 +1,3 @@
+default clocking cb @(posedge clk);
+endclocking
+default disable iff (!rst_n);
