@@ -136,6 +136,42 @@ module yl2_iop_sva (
   assign b_transfer  = s_axi_bvalid && s_axi_bready;
   assign req_first   = io_req_valid && xb_req_ready && !req_mid;
 
+  // at most eight transactions of a kind open, counted from the handshakes as a master does
+  logic [4:0] reads_open;
+  logic [4:0] writes_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open  <= '0;
+      writes_open <= '0;
+    end else begin
+      reads_open  <= reads_open + 5'(ar_transfer) - 5'(r_transfer && s_axi_rlast);
+      writes_open <= writes_open + 5'(aw_transfer) - 5'(b_transfer);
+    end
+  end
+
+  // beats of different reads are never interleaved
+  logic r_inside_q;
+  logic [3:0] r_inside_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_inside_q    <= 1'b0;
+      r_inside_id_q <= '0;
+    end else if (r_transfer) begin
+      r_inside_q    <= !s_axi_rlast;
+      r_inside_id_q <= s_axi_rid;
+    end
+  end
+
+  r_not_interleaved :
+  assert property (r_transfer && r_inside_q |-> s_axi_rid == r_inside_id_q);
+
+  ar_within_capacity :
+  assert property (ar_transfer |-> reads_open < 5'd8);
+  aw_within_capacity :
+  assert property (aw_transfer |-> writes_open < 5'd8);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < IDS; i++) begin

@@ -37,13 +37,11 @@ module yl2_iop_rd (
   localparam TXN_W = 3;
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
-  localparam OUT_W = ID_W + YL2_DATA_W + 2 + 1;
+  localparam OUT_W = TXN_W + ID_W + YL2_DATA_W + 2 + 1;
   localparam [2:0] OUT_DEPTH = 3'd3;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [TXN_W:0] TXN_ONE = 1;
-  localparam [SLOT_W:0] SLOT_ONE = 1;
-  localparam [SLOT_W:0] SLOTS_ALL = SLOTS;
   localparam [LEN_W-1:0] LEN_ONE = 1;
 
   input clk;
@@ -81,7 +79,7 @@ module yl2_iop_rd (
   input fail_valid;
   input [SLOT_W-1:0] fail_slot;
 
-  // transaction table, entered at the tail, split, then drained by R at the head
+  // transaction table, entered at the tail, split in order, freed in order at the head
   wire [TXN_W:0] tail;
   reg [TXN_W:0] split_q;
   reg [TXN_W:0] head_q;
@@ -91,16 +89,18 @@ module yl2_iop_rd (
   wire [TXNS*3-1:0] txn_size;
   wire [TXNS*2-1:0] txn_burst;
   wire [TXNS-1:0] txn_illegal;
+  wire ar_transfer;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire ar_transfer;
   wire ar_illegal;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire table_full;
+
+  assign s_axi_arready = init_done && !table_full;
 
   yl2_iop_table u_table (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (init_done),
       .ax_id         (s_axi_arid),
       .ax_addr       (s_axi_araddr),
       .ax_len        (s_axi_arlen),
@@ -108,6 +108,7 @@ module yl2_iop_rd (
       .ax_burst      (s_axi_arburst),
       .ax_valid      (s_axi_arvalid),
       .ax_ready      (s_axi_arready),
+      .full          (table_full),
       .head          (head_q),
       .tail          (tail),
       .accept        (ar_transfer),
@@ -120,15 +121,31 @@ module yl2_iop_rd (
       .txn_illegal   (txn_illegal)
   );
 
-  // reorder slots, one line each, allocated by the splitter and freed by R
-  reg [SLOT_W:0] slot_tail_q;
-  reg [SLOT_W:0] slot_head_q;
+  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
+  wire [TXN_W-1:0] tail_index = tail[TXN_W-1:0];
+  wire [TXN_W:0] open_count = tail - head_q;
+  wire [TXN_W:0] split_count = split_q - head_q;
+
+  // reorder slots, one line each, taken lowest first by the splitter and freed by R
+  reg [SLOTS-1:0] slot_used_q;
   reg [SLOTS-1:0] beat0_ready_q;
   reg [SLOTS-1:0] beat1_ready_q;
   reg [SLOTS-1:0] beat0_poison_q;
   reg [SLOTS-1:0] beat1_poison_q;
   reg [SLOTS-1:0] slot_error_q;
-  wire slot_free = (slot_tail_q - slot_head_q) != SLOTS_ALL;
+  reg [SLOTS-1:0] slot_linked_q;
+  reg [SLOT_W-1:0] slot_next_q[0:SLOTS-1];
+  reg [SLOT_W-1:0] first_slot_q[0:TXNS-1];
+  wire slot_free = !(&slot_used_q);
+  reg [SLOT_W-1:0] slot_pick;
+
+  integer f;
+  always @(*) begin
+    slot_pick = {SLOT_W{1'b0}};
+    for (f = SLOTS - 1; f >= 0; f = f - 1) begin
+      if (!slot_used_q[f]) slot_pick = f[SLOT_W-1:0];
+    end
+  end
 
   // splitter, one beat a cycle
   wire [TXN_W-1:0] split_index = split_q[TXN_W-1:0];
@@ -136,6 +153,7 @@ module yl2_iop_rd (
   reg [11:0] split_addr_q;
   reg [LEN_W-1:0] split_left_q;
   reg split_start_q;
+  reg [SLOT_W-1:0] split_slot_q;
   wire split_has = split_q != tail;
   wire [YL2_ADDR_W-1:0] split_base = txn_addr[split_index*YL2_ADDR_W+:YL2_ADDR_W];
   wire [LEN_W-1:0] split_len = txn_len[split_index*LEN_W+:LEN_W];
@@ -168,21 +186,25 @@ module yl2_iop_rd (
       split_addr_q  <= 12'd0;
       split_left_q  <= {LEN_W{1'b0}};
       split_start_q <= 1'b0;
-      slot_tail_q   <= {SLOT_W + 1{1'b0}};
-    end else begin
-      if (split_go) begin
-        if (split_illegal || split_last) begin
-          split_q     <= split_q + TXN_ONE;
-          split_mid_q <= 1'b0;
-        end else begin
-          split_mid_q   <= 1'b1;
-          split_addr_q  <= split_next;
-          split_left_q  <= split_left - LEN_ONE;
-          split_start_q <= split_end;
-        end
+      split_slot_q  <= {SLOT_W{1'b0}};
+    end else if (split_go) begin
+      if (split_illegal || split_last) begin
+        split_q     <= split_q + TXN_ONE;
+        split_mid_q <= 1'b0;
+      end else begin
+        split_mid_q   <= 1'b1;
+        split_addr_q  <= split_next;
+        split_left_q  <= split_left - LEN_ONE;
+        split_start_q <= split_end;
       end
-      if (split_push) slot_tail_q <= slot_tail_q + SLOT_ONE;
+      if (split_push) split_slot_q <= slot_pick;
     end
+  end
+
+  // each run points to the slot of the next run of its transaction
+  always @(posedge clk) begin
+    if (split_push && !split_mid_q) first_slot_q[split_index] <= slot_pick;
+    if (split_push && split_mid_q) slot_next_q[split_slot_q] <= slot_pick;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -197,7 +219,7 @@ module yl2_iop_rd (
       .rst_n    (rst_n),
       .in_valid (split_push),
       .in_ready (rq_in_ready),
-      .in_data  ({split_base[YL2_ADDR_W-1:12], split_addr[11:6], slot_tail_q[SLOT_W-1:0]}),
+      .in_data  ({split_base[YL2_ADDR_W-1:12], split_addr[11:6], slot_pick}),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
       .out_data ({rq_line, rq_slot}),
@@ -224,13 +246,16 @@ module yl2_iop_rd (
       .wmask({YL2_DATA_W{1'b1}})
   );
 
-  // R walker, one beat a cycle in acceptance order
-  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
-  wire [SLOT_W-1:0] head_slot = slot_head_q[SLOT_W-1:0];
+  // R walker, one beat a cycle, one transaction at a time
   reg r_mid_q;
+  reg [TXN_W-1:0] r_txn_q;
+  reg [SLOT_W-1:0] r_slot_q;
   reg [11:0] r_addr_q;
   reg [LEN_W-1:0] r_left_q;
+  reg next_valid_q;
+  reg [TXN_W-1:0] next_txn_q;
   reg pend_q;
+  reg [TXN_W-1:0] pend_txn_q;
   reg [ID_W-1:0] pend_id_q;
   reg pend_last_q;
   reg pend_error_q;
@@ -238,33 +263,38 @@ module yl2_iop_rd (
   reg [31:0] pend_lanes_q;
   wire [1:0] out_count;
 
-  // R starts a transaction once the splitter has begun it, so its entry is never freed early
-  wire r_has = (head_q != split_q) || (split_mid_q && (head_q != tail));
-  wire [YL2_ADDR_W-1:0] r_base = txn_addr[head_index*YL2_ADDR_W+:YL2_ADDR_W];
-  wire [LEN_W-1:0] r_len = txn_len[head_index*LEN_W+:LEN_W];
+  wire r_has = r_mid_q || next_valid_q;
+  wire [TXN_W-1:0] r_index = r_mid_q ? r_txn_q : next_txn_q;
+  wire [SLOT_W-1:0] r_slot = r_mid_q ? r_slot_q : first_slot_q[next_txn_q];
+  wire [YL2_ADDR_W-1:0] r_base = txn_addr[r_index*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] r_len = txn_len[r_index*LEN_W+:LEN_W];
   wire [11:0] r_addr = r_mid_q ? r_addr_q : r_base[11:0];
   wire [LEN_W-1:0] r_left = r_mid_q ? r_left_q : r_len;
-  wire r_illegal = txn_illegal[head_index];
+  wire r_illegal = txn_illegal[r_index];
   wire [11:0] r_next;
   wire [31:0] r_lanes;
   wire r_last = r_left == {LEN_W{1'b0}};
   wire r_end = r_last || (r_next[11:6] != r_addr[11:6]);
-  // the last beat of a run waits for the whole grant, so no beat arrives in a freed slot
-  wire r_both_ready = beat0_ready_q[head_slot] && beat1_ready_q[head_slot];
-  wire r_beat_ready = r_end ? r_both_ready :
-      r_addr[5] ? beat1_ready_q[head_slot] : beat0_ready_q[head_slot];
-  wire r_beat_poison = r_addr[5] ? beat1_poison_q[head_slot] : beat0_poison_q[head_slot];
+
+  // The last beat of a run waits for both beats of the grant, so that no beat lands in a freed
+  // slot, and for the slot of the next run, so that the walker never loses its place.
+  wire r_both_ready = beat0_ready_q[r_slot] && beat1_ready_q[r_slot];
+  wire r_linked = r_last || slot_linked_q[r_slot];
+  wire r_beat_ready = r_end ? r_both_ready && r_linked :
+      r_addr[5] ? beat1_ready_q[r_slot] : beat0_ready_q[r_slot];
+  wire r_beat_poison = r_addr[5] ? beat1_poison_q[r_slot] : beat0_poison_q[r_slot];
   wire r_space = ({1'b0, out_count} + {2'b00, pend_q}) < OUT_DEPTH;
   wire r_go = r_has && r_space && (r_illegal || r_beat_ready);
+  wire r_start = r_go && !r_mid_q;
   wire r_release = r_go && !r_illegal && r_end;
 
   assign rob_read  = r_go && !r_illegal;
-  assign rob_raddr = {head_slot, r_addr[5]};
+  assign rob_raddr = {r_slot, r_addr[5]};
 
   yl2_iop_beat u_r_beat (
       .addr     (r_addr),
-      .size     (txn_size[head_index*3+:3]),
-      .burst    (txn_burst[head_index*2+:2]),
+      .size     (txn_size[r_index*3+:3]),
+      .burst    (txn_burst[r_index*2+:2]),
       .len      (r_len),
       .next_addr(r_next),
       .lanes    (r_lanes)
@@ -272,12 +302,13 @@ module yl2_iop_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q       <= {TXN_W + 1{1'b0}};
       r_mid_q      <= 1'b0;
+      r_txn_q      <= {TXN_W{1'b0}};
+      r_slot_q     <= {SLOT_W{1'b0}};
       r_addr_q     <= 12'd0;
       r_left_q     <= {LEN_W{1'b0}};
-      slot_head_q  <= {SLOT_W + 1{1'b0}};
       pend_q       <= 1'b0;
+      pend_txn_q   <= {TXN_W{1'b0}};
       pend_id_q    <= {ID_W{1'b0}};
       pend_last_q  <= 1'b0;
       pend_error_q <= 1'b0;
@@ -287,20 +318,140 @@ module yl2_iop_rd (
       pend_q <= r_go;
       if (r_go) begin
         if (r_last) begin
-          head_q  <= head_q + TXN_ONE;
           r_mid_q <= 1'b0;
         end else begin
           r_mid_q  <= 1'b1;
+          r_txn_q  <= r_index;
+          r_slot_q <= r_end ? slot_next_q[r_slot] : r_slot;
           r_addr_q <= r_next;
           r_left_q <= r_left - LEN_ONE;
         end
-        pend_id_q    <= txn_id[head_index*ID_W+:ID_W];
+        pend_txn_q   <= r_index;
+        pend_id_q    <= txn_id[r_index*ID_W+:ID_W];
         pend_last_q  <= r_last;
-        pend_error_q <= r_illegal || r_beat_poison || slot_error_q[head_slot];
-        pend_zero_q  <= r_illegal || slot_error_q[head_slot];
+        pend_error_q <= r_illegal || r_beat_poison || slot_error_q[r_slot];
+        pend_zero_q  <= r_illegal || slot_error_q[r_slot];
         pend_lanes_q <= r_lanes;
       end
-      if (r_release) slot_head_q <= slot_head_q + SLOT_ONE;
+    end
+  end
+
+  // R output, three places so that reads issued before a stall still fit and a
+  // beat can be read every cycle while one waits on the channel
+  reg [YL2_DATA_W-1:0] pend_data;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < YL2_STRB_W; k = k + 1) begin
+      pend_data[8*k+:8] = (pend_lanes_q[k] && !pend_zero_q) ? rob_rdata[8*k+:8] : 8'd0;
+    end
+  end
+
+  wire out_in_ready;
+  wire [1:0] out_resp = pend_error_q ? RESP_SLVERR : RESP_OKAY;
+  wire [TXN_W-1:0] out_txn;
+
+  yl2_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(3)
+  ) u_r_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_q),
+      .in_ready (out_in_ready),
+      .in_data  ({pend_txn_q, pend_id_q, pend_data, out_resp, pend_last_q}),
+      .out_valid(s_axi_rvalid),
+      .out_ready(s_axi_rready),
+      .out_data ({out_txn, s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
+      .count    (out_count)
+  );
+
+  wire r_done = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+
+  // transaction state and the choice of the next transaction for R
+  reg [TXNS-1:0] txn_walked_q;
+  reg [TXNS-1:0] txn_done_q;
+  wire [TXNS-1:0] txn_pending;
+  wire [TXNS-1:0] txn_eligible;
+
+  genvar t;
+  genvar u;
+  generate
+    for (t = 0; t < TXNS; t = t + 1) begin : gen_txn
+      localparam [TXN_W-1:0] TXN_ID = t;
+
+      wire [TXN_W-1:0] age = TXN_ID - head_index;
+      wire in_table = {1'b0, age} < open_count;
+      wire split_done = {1'b0, age} < split_count;
+      wire splitting = (split_index == TXN_ID) && split_mid_q;
+      wire [SLOT_W-1:0] first_slot = first_slot_q[t];
+      wire first_ready = txn_illegal[t] || (beat0_ready_q[first_slot] && beat1_ready_q[first_slot]);
+      wire taken = (r_mid_q || r_start) && (r_index == TXN_ID);
+      wire [TXNS-1:0] older_pending;
+      wire [TXNS-1:0] older_same_id;
+
+      for (u = 0; u < TXNS; u = u + 1) begin : gen_older
+        localparam [TXN_W-1:0] OTHER_ID = u;
+        wire [TXN_W-1:0] other_age = OTHER_ID - head_index;
+
+        assign older_pending[u] = (u != t) && txn_pending[u] && (other_age < age);
+        assign older_same_id[u] = older_pending[u] &&
+            (txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W]);
+      end
+
+      assign txn_pending[t] = in_table && !txn_walked_q[t];
+
+      // A transaction still being split may only go first when nothing older waits, because
+      // the slots for its later runs are freed by nothing else.
+      assign txn_eligible[t] = txn_pending[t] && !taken && first_ready && !(|older_same_id) &&
+          (split_done || (splitting && !(|older_pending)));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          txn_walked_q[t] <= 1'b0;
+          txn_done_q[t]   <= 1'b0;
+        end else if (ar_transfer && (tail_index == TXN_ID)) begin
+          txn_walked_q[t] <= 1'b0;
+          txn_done_q[t]   <= 1'b0;
+        end else begin
+          if (r_go && r_last && (r_index == TXN_ID)) txn_walked_q[t] <= 1'b1;
+          if (r_done && (out_txn == TXN_ID)) txn_done_q[t] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // oldest eligible transaction, registered for the next cycle
+  reg next_found;
+  reg [TXN_W-1:0] next_pick;
+  integer n;
+  always @(*) begin
+    next_found = 1'b0;
+    next_pick  = head_index;
+    for (n = TXNS - 1; n >= 0; n = n - 1) begin
+      if (txn_eligible[head_index+n[TXN_W-1:0]]) begin
+        next_found = 1'b1;
+        next_pick  = head_index + n[TXN_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_txn_q   <= {TXN_W{1'b0}};
+    end else begin
+      next_valid_q <= next_found;
+      next_txn_q   <= next_pick;
+    end
+  end
+
+  // An entry is freed once its rlast has been taken, not when the walker passes it, because up
+  // to three beats still wait in the output queue and the open count is the master's.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= {TXN_W + 1{1'b0}};
+    end else if ((head_q != split_q) && txn_done_q[head_index]) begin
+      head_q <= head_q + TXN_ONE;
     end
   end
 
@@ -310,9 +461,24 @@ module yl2_iop_rd (
     for (s = 0; s < SLOTS; s = s + 1) begin : gen_slot
       localparam [SLOT_W-1:0] SLOT_ID = s;
 
-      wire release_here = r_release && (head_slot == SLOT_ID);
+      wire alloc_here = split_push && (slot_pick == SLOT_ID);
+      wire link_here = split_push && split_mid_q && (split_slot_q == SLOT_ID);
+      wire release_here = r_release && (r_slot == SLOT_ID);
       wire fill_here = fill_valid && (fill_slot == SLOT_ID);
       wire fail_here = fail_valid && (fail_slot == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_used_q[s]   <= 1'b0;
+          slot_linked_q[s] <= 1'b0;
+        end else if (alloc_here) begin
+          slot_used_q[s]   <= 1'b1;
+          slot_linked_q[s] <= 1'b0;
+        end else begin
+          if (release_here) slot_used_q[s] <= 1'b0;
+          if (link_here) slot_linked_q[s] <= 1'b1;
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -343,34 +509,6 @@ module yl2_iop_rd (
       end
     end
   endgenerate
-
-  // R output, three places so that reads issued before a stall still fit and a
-  // beat can be read every cycle while one waits on the channel
-  reg [YL2_DATA_W-1:0] pend_data;
-  integer k;
-  always @(*) begin
-    for (k = 0; k < YL2_STRB_W; k = k + 1) begin
-      pend_data[8*k+:8] = (pend_lanes_q[k] && !pend_zero_q) ? rob_rdata[8*k+:8] : 8'd0;
-    end
-  end
-
-  wire out_in_ready;
-  wire [1:0] out_resp = pend_error_q ? RESP_SLVERR : RESP_OKAY;
-
-  yl2_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(3)
-  ) u_r_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pend_q),
-      .in_ready (out_in_ready),
-      .in_data  ({pend_id_q, pend_data, out_resp, pend_last_q}),
-      .out_valid(s_axi_rvalid),
-      .out_ready(s_axi_rready),
-      .out_data ({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
-      .count    (out_count)
-  );
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused = out_in_ready | (|split_lanes) | (|r_base[YL2_ADDR_W-1:12]);

@@ -1,7 +1,6 @@
 module yl2_iop_table (
     clk,
     rst_n,
-    init_done,
     ax_id,
     ax_addr,
     ax_len,
@@ -9,6 +8,7 @@ module yl2_iop_table (
     ax_burst,
     ax_valid,
     ax_ready,
+    full,
     head,
     tail,
     accept,
@@ -31,7 +31,6 @@ module yl2_iop_table (
 
   input clk;
   input rst_n;
-  input init_done;
 
   // address channel
   input [ID_W-1:0] ax_id;
@@ -40,7 +39,8 @@ module yl2_iop_table (
   input [2:0] ax_size;
   input [1:0] ax_burst;
   input ax_valid;
-  output ax_ready;
+  input ax_ready;
+  output full;
 
   // ring pointers, the head kept by the user
   input [TXN_W:0] head;
@@ -63,10 +63,9 @@ module yl2_iop_table (
   reg [1:0] burst_q[0:TXNS-1];
 
   wire [TXN_W-1:0] tail_index = tail[TXN_W-1:0];
-  wire full = (tail[TXN_W] != head[TXN_W]) && (tail_index == head[TXN_W-1:0]);
 
-  assign ax_ready = init_done && !full;
-  assign accept   = ax_valid && ax_ready;
+  assign full   = (tail[TXN_W] != head[TXN_W]) && (tail_index == head[TXN_W-1:0]);
+  assign accept = ax_valid && ax_ready;
 
   yl2_iop_check u_check (
       .addr   (ax_addr[11:0]),

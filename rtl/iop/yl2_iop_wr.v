@@ -92,11 +92,13 @@ module yl2_iop_wr (
   reg [COUNT_W-1:0] txn_pending_q[0:TXNS-1];
   wire aw_transfer;
   wire aw_illegal;
+  wire table_full;
+
+  assign s_axi_awready = init_done && !table_full;
 
   yl2_iop_table u_table (
       .clk           (clk),
       .rst_n         (rst_n),
-      .init_done     (init_done),
       .ax_id         (s_axi_awid),
       .ax_addr       (s_axi_awaddr),
       .ax_len        (s_axi_awlen),
@@ -104,6 +106,7 @@ module yl2_iop_wr (
       .ax_burst      (s_axi_awburst),
       .ax_valid      (s_axi_awvalid),
       .ax_ready      (s_axi_awready),
+      .full          (table_full),
       .head          (head_q),
       .tail          (tail),
       .accept        (aw_transfer),
@@ -216,10 +219,13 @@ module yl2_iop_wr (
   // lines not yet granted, walk and response state of each transaction
   wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
   reg [TXNS-1:0] txn_open_q;
+  reg [TXNS-1:0] txn_answered_q;
   reg [TXNS-1:0] txn_walked_q;
   wire [TXNS-1:0] txn_eligible;
   reg [TXN_W-1:0] b_pick;
   reg b_found;
+  reg [TXN_W-1:0] b_txn_q;
+  wire b_transfer = s_axi_bvalid && s_axi_bready;
   wire b_load = b_found && (!s_axi_bvalid || s_axi_bready);
 
   genvar t;
@@ -233,6 +239,7 @@ module yl2_iop_wr (
       wire done_here = done_valid && (done_txn == TXN_ID);
       wire walked_here = w_transfer && w_last && (walk_index == TXN_ID);
       wire answer_here = b_load && (b_pick == TXN_ID);
+      wire close_here = b_transfer && (b_txn_q == TXN_ID);
       wire [TXN_W-1:0] age = TXN_ID - head_index;
       wire [TXNS-1:0] older_same_id;
 
@@ -241,30 +248,33 @@ module yl2_iop_wr (
         localparam [TXN_W-1:0] OTHER_ID = u;
         wire [TXN_W-1:0] other_age = OTHER_ID - head_index;
 
-        assign older_same_id[u] = (u != t) && txn_open_q[u] &&
+        assign older_same_id[u] = (u != t) && txn_open_q[u] && !txn_answered_q[u] &&
             (txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W]) && (other_age < age);
       end
 
-      assign txn_eligible[t] = txn_open_q[t] && txn_walked_q[t] &&
+      assign txn_eligible[t] = txn_open_q[t] && !txn_answered_q[t] && txn_walked_q[t] &&
           (txn_pending_q[t] == {COUNT_W{1'b0}}) && !(|older_same_id);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          txn_error_q[t]   <= 1'b0;
-          txn_pending_q[t] <= {COUNT_W{1'b0}};
-          txn_open_q[t]    <= 1'b0;
-          txn_walked_q[t]  <= 1'b0;
+          txn_error_q[t]    <= 1'b0;
+          txn_pending_q[t]  <= {COUNT_W{1'b0}};
+          txn_open_q[t]     <= 1'b0;
+          txn_answered_q[t] <= 1'b0;
+          txn_walked_q[t]   <= 1'b0;
         end else if (open_here) begin
-          txn_error_q[t]   <= aw_illegal;
-          txn_pending_q[t] <= {COUNT_W{1'b0}};
-          txn_open_q[t]    <= 1'b1;
-          txn_walked_q[t]  <= 1'b0;
+          txn_error_q[t]    <= aw_illegal;
+          txn_pending_q[t]  <= {COUNT_W{1'b0}};
+          txn_open_q[t]     <= 1'b1;
+          txn_answered_q[t] <= 1'b0;
+          txn_walked_q[t]   <= 1'b0;
         end else begin
           if (push_here && !done_here) txn_pending_q[t] <= txn_pending_q[t] + COUNT_ONE;
           if (done_here && !push_here) txn_pending_q[t] <= txn_pending_q[t] - COUNT_ONE;
           if (done_here && done_error) txn_error_q[t] <= 1'b1;
           if (walked_here) txn_walked_q[t] <= 1'b1;
-          if (answer_here) txn_open_q[t] <= 1'b0;
+          if (answer_here) txn_answered_q[t] <= 1'b1;
+          if (close_here) txn_open_q[t] <= 1'b0;
         end
       end
     end
@@ -283,7 +293,8 @@ module yl2_iop_wr (
     end
   end
 
-  // the head frees entries in order, once answered
+  // the head frees entries in order once their B has been taken, so that a B waiting for
+  // bready still counts as open
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= {TXN_W + 1{1'b0}};
@@ -297,9 +308,11 @@ module yl2_iop_wr (
       s_axi_bvalid <= 1'b0;
       s_axi_bid    <= {ID_W{1'b0}};
       s_axi_bresp  <= RESP_OKAY;
+      b_txn_q      <= {TXN_W{1'b0}};
     end else if (b_load) begin
       s_axi_bvalid <= 1'b1;
       s_axi_bid    <= txn_id[b_pick*ID_W+:ID_W];
+      b_txn_q      <= b_pick;
       s_axi_bresp  <= txn_error_q[b_pick] ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axi_bready) begin
       s_axi_bvalid <= 1'b0;

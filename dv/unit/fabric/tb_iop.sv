@@ -70,10 +70,11 @@ module tb_iop;
   int seed = 1;
   longint cycle = 0;
   int errors = 0;
+  string case_name = "start";
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void error(input string text);
-    $display("ERROR cycle %0d: %s", cycle, text);
+    $display("ERROR cycle %0d (%s): %s", cycle, case_name, text);
     errors++;
   endfunction
 
@@ -81,8 +82,7 @@ module tb_iop;
   int lane_ready_pct = 100;
   int latency_min = 4;
   int latency_max = 30;
-  int slow_line_latency = 0;
-  longint slow_line = -1;
+  int slow_latency[longint];
   logic [511:0] bank_store[longint];
   int line_requests = 0;
 
@@ -141,7 +141,8 @@ module tb_iop;
       request_mid = !io_req_last;
       if (io_req_last) begin
         current.due = cycle + longint'($urandom_range(latency_min, latency_max));
-        if (current.line == slow_line) current.due = cycle + longint'(slow_line_latency);
+        if (slow_latency.exists(current.line))
+          current.due = cycle + longint'(slow_latency[current.line]);
         pending[bank].push_back(current);
         credit_due[bank].push_back(cycle + longint'($urandom_range(1, 6)));
       end
@@ -291,6 +292,9 @@ module tb_iop;
   txn_t r_expected[16][$];
   txn_t b_expected[16][$];
   logic [3:0] aw_order[$];
+  logic [3:0] ar_order[$];
+  logic [3:0] r_seen[$];
+  int r_overtakes = 0;
   int r_beat[16];
   int reads_done = 0;
   int writes_done = 0;
@@ -312,6 +316,7 @@ module tb_iop;
       s_axi_arsize <= 3'(t.size);
       s_axi_arburst <= t.burst;
       r_expected[t.id].push_back(t);
+      ar_order.push_back(t.id);
     end
   end
 
@@ -352,6 +357,14 @@ module tb_iop;
           end
         end
         if (n == t.len) begin
+          foreach (ar_order[i]) begin
+            if (ar_order[i] == s_axi_rid) begin
+              if (i > 0) r_overtakes++;
+              ar_order.delete(i);
+              break;
+            end
+          end
+          r_seen.push_back(s_axi_rid);
           void'(r_expected[s_axi_rid].pop_front());
           r_beat[s_axi_rid] = 0;
           reads_done++;
@@ -435,6 +448,22 @@ module tb_iop;
     s_axi_bready <= $urandom_range(0, 99) < bready_pct;
   end
 
+  // transactions open as the master counts them, never more than eight of a kind
+  int aw_handshakes = 0;
+  int b_handshakes = 0;
+  int ar_handshakes = 0;
+  int rlast_handshakes = 0;
+  always @(posedge clk) begin
+    if (s_axi_awvalid && s_axi_awready && aw_handshakes - b_handshakes >= 8)
+      error($sformatf("AW taken with %0d writes open", aw_handshakes - b_handshakes));
+    if (s_axi_arvalid && s_axi_arready && ar_handshakes - rlast_handshakes >= 8)
+      error($sformatf("AR taken with %0d reads open", ar_handshakes - rlast_handshakes));
+    if (s_axi_awvalid && s_axi_awready) aw_handshakes++;
+    if (s_axi_bvalid && s_axi_bready) b_handshakes++;
+    if (s_axi_arvalid && s_axi_arready) ar_handshakes++;
+    if (s_axi_rvalid && s_axi_rready && s_axi_rlast) rlast_handshakes++;
+  end
+
   int reads_sent = 0;
   int writes_sent = 0;
 
@@ -483,6 +512,7 @@ module tb_iop;
   // a run with no strobe sends nothing and the burst is still answered
   task automatic test_empty_strobes();
     int sent_before;
+    case_name = "empty_strobes";
     sent_before = line_requests;
     send_write(one_txn(1, 64'h1000, 3, 5, BURST_INCR, 0));
     wait_done();
@@ -501,8 +531,8 @@ module tb_iop;
 
   // a write to a slow line does not hold back the B of another ID, but holds its own ID
   task automatic test_write_order();
-    slow_line = 64'h2000 >> 6;
-    slow_line_latency = 400;
+    case_name = "write_order";
+    slow_latency[64'h2000>>6] = 400;
     b_seen.delete();
     send_write(one_txn(4, 64'h2000, 1, 5, BURST_INCR, 100));
     send_write(one_txn(4, 64'h2040, 1, 5, BURST_INCR, 100));
@@ -510,10 +540,78 @@ module tb_iop;
     wait_done();
     if (b_seen.size() != 3 || b_seen[0] != 4'd5 || b_seen[1] != 4'd4 || b_seen[2] != 4'd4)
       error($sformatf("B order %p, expected ID 5 ahead of both writes of ID 4", b_seen));
-    slow_line = -1;
+    slow_latency.delete();
+  endtask
+
+  // a read of a slow line holds back its own ID only
+  task automatic test_read_order();
+    int first_slow;
+    case_name = "read_order";
+    slow_latency[64'h5000>>6] = 300;
+    r_seen.delete();
+    send_read(one_txn(1, 64'h5000, 1, 5, BURST_INCR, 0));
+    send_read(one_txn(2, 64'h5040, 3, 4, BURST_INCR, 0));
+    send_read(one_txn(1, 64'h5080, 0, 5, BURST_INCR, 0));
+    send_read(one_txn(3, 64'h50c0, 7, 3, BURST_WRAP, 0));
+    send_read(one_txn(3, 64'h5100, 2, 2, BURST_INCR, 0));
+    wait_done();
+    first_slow = -1;
+    foreach (r_seen[i]) if (r_seen[i] == 4'd1 && first_slow < 0) first_slow = i;
+    if (r_seen.size() != 5 || first_slow != 3)
+      error($sformatf("R order %p, expected IDs 2 and 3 ahead of both reads of ID 1", r_seen));
+    slow_latency.delete();
+  endtask
+
+  // eight slow transactions fill the table, and a ninth address waits for the first response
+  task automatic test_table_full(input bit write);
+    int taken_before;
+    int answered_before;
+    case_name = write ? "table_full_aw" : "table_full_ar";
+    for (int i = 0; i < 8; i++) slow_latency[(64'h3000 >> 6) + longint'(i)] = 300;
+    taken_before = write ? aw_handshakes : ar_handshakes;
+    answered_before = write ? b_handshakes : rlast_handshakes;
+    for (int i = 0; i < 9; i++) begin
+      if (write) send_write(one_txn(i % 3, 64'h3000 + 64 * i, 1, 5, BURST_INCR, 100));
+      else send_read(one_txn(i % 3, 64'h3000 + 64 * i, 1, 5, BURST_INCR, 0));
+    end
+    repeat (200) @(posedge clk);
+
+    if (write) begin
+      if (aw_handshakes - taken_before != 8 || !s_axi_awvalid || b_handshakes != answered_before)
+        error($sformatf("%0d AW taken, awvalid %0d, %0d B, expected eight taken and the ninth waiting",
+                        aw_handshakes - taken_before, s_axi_awvalid, b_handshakes - answered_before));
+    end else begin
+      if (ar_handshakes - taken_before != 8 || !s_axi_arvalid || rlast_handshakes != answered_before)
+        error($sformatf("%0d AR taken, arvalid %0d, %0d reads done, expected eight taken and the ninth waiting",
+                        ar_handshakes - taken_before, s_axi_arvalid, rlast_handshakes - answered_before));
+    end
+
+    // the ninth goes once the first answer has been taken
+    wait_done();
+    if ((write ? aw_handshakes : ar_handshakes) - taken_before != 9)
+      error("the ninth address was not taken after the first response");
+    slow_latency.delete();
+  endtask
+
+  // narrow, unaligned, wrapping and fixed reads over known bytes, every beat compared
+  task automatic test_narrow_reads();
+    case_name = "narrow_reads";
+    for (int i = 0; i < 4; i++) send_write(one_txn(6, 64'h4000 + 64 * i, 1, 5, BURST_INCR, 100));
+    wait_done();
+    rready_pct = 60;
+    send_read(one_txn(7, 64'h4003, 19, 2, BURST_INCR, 0));
+    send_read(one_txn(8, 64'h40be, 40, 0, BURST_INCR, 0));
+    send_read(one_txn(9, 64'h4028, 7, 3, BURST_WRAP, 0));
+    send_read(one_txn(10, 64'h4071, 5, 1, BURST_FIXED, 0));
+    send_read(one_txn(11, 64'h4011, 3, 4, BURST_INCR, 0));
+    send_read(one_txn(12, 64'h403a, 2, 5, BURST_INCR, 0));
+    send_read(one_txn(7, 64'h4090, 3, 4, BURST_WRAP, 0));
+    wait_done();
+    rready_pct = 100;
   endtask
 
   task automatic test_random(input int phases);
+    case_name = "random";
     for (int phase = 0; phase < phases; phase++) begin
       automatic int count = $urandom_range(1, 12);
       rready_pct = (phase % 3 == 0) ? 40 : 100;
@@ -528,6 +626,7 @@ module tb_iop;
       wait_done();
     end
     if (b_overtakes == 0) error("no write was answered ahead of an older one of another ID");
+    if (r_overtakes == 0) error("no read was returned ahead of an older one of another ID");
   endtask
 
   initial begin
@@ -547,12 +646,16 @@ module tb_iop;
       "directed": begin
         test_empty_strobes();
         test_write_order();
+        test_table_full(1'b1);
+        test_table_full(1'b0);
+        test_narrow_reads();
+        test_read_order();
       end
       default: test_random(300);
     endcase
 
-    $display("%0d reads, %0d writes, %0d line requests, %0d B ahead of an older write", reads_done,
-             writes_done, line_requests, b_overtakes);
+    $display("%0d reads, %0d writes, %0d line requests, %0d B ahead of an older write, %0d R ahead of an older read",
+             reads_done, writes_done, line_requests, b_overtakes, r_overtakes);
     if (errors == 0) $display("PASS iop %s seed %0d", test, seed);
     else $display("FAIL iop %s seed %0d: %0d errors", test, seed, errors);
     $finish;
