@@ -419,23 +419,63 @@ module yl2_top #(
       wire pf_req_valid;
       wire [YL2_ADDR_W-1:0] pf_req_addr;
 
+      // The request channel enters through a two-entry buffer, so core_req_ready
+      // is a flop output. Without it the crossbar arbitration made each core's
+      // ready a combinational function of every other core's request inputs.
+      localparam REQ_BUF_W = YL2_OPC_W + YL2_ADDR_W + YL2_AMO_W + YL2_DATA_W + YL2_STRB_W + 4;
+      wire req_buf_push = init_done_q && core_req_valid[c];
+      wire req_buf_ready;
+      wire req_buf_valid;
+      wire req_buf_pop;
+      wire [REQ_BUF_W-1:0] req_buf_in;
+      wire [REQ_BUF_W-1:0] req_buf_out;
+      wire [1:0] unused_req_buf_count;
+
+      assign core_req_ready[c] = init_done_q && req_buf_ready;
+      assign req_buf_in = {
+        core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W],
+        core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W],
+        core_req_amo_op[c*YL2_AMO_W+:YL2_AMO_W],
+        core_req_amo_size[c],
+        core_req_two_beats[c],
+        core_req_data[c*YL2_DATA_W+:YL2_DATA_W],
+        core_req_mask[c*YL2_STRB_W+:YL2_STRB_W],
+        core_req_poison[c],
+        core_req_last[c]
+      };
+
+      yl2_fifo #(
+          .WIDTH(REQ_BUF_W),
+          .DEPTH(2)
+      ) u_req_buf (
+          .clk      (clk),
+          .rst_n    (rst_sync_n),
+          .in_valid (req_buf_push),
+          .in_ready (req_buf_ready),
+          .in_data  (req_buf_in),
+          .out_valid(req_buf_valid),
+          .out_ready(req_buf_pop),
+          .out_data (req_buf_out),
+          .count    (unused_req_buf_count)
+      );
+
       yl2_cport #(
           .SRC(c)
       ) u_cport (
           .clk               (clk),
           .rst_n             (rst_sync_n),
           .init_done         (init_done_q),
-          .core_req_valid    (core_req_valid[c]),
-          .core_req_ready    (core_req_ready[c]),
-          .core_req_opcode   (core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W]),
-          .core_req_addr     (core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W]),
-          .core_req_amo_op   (core_req_amo_op[c*YL2_AMO_W+:YL2_AMO_W]),
-          .core_req_amo_size (core_req_amo_size[c]),
-          .core_req_two_beats(core_req_two_beats[c]),
-          .core_req_data     (core_req_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .core_req_mask     (core_req_mask[c*YL2_STRB_W+:YL2_STRB_W]),
-          .core_req_poison   (core_req_poison[c]),
-          .core_req_last     (core_req_last[c]),
+          .core_req_valid    (req_buf_valid),
+          .core_req_ready    (req_buf_pop),
+          .core_req_opcode   (req_buf_out[REQ_BUF_W-1-:YL2_OPC_W]),
+          .core_req_addr     (req_buf_out[REQ_BUF_W-1-YL2_OPC_W-:YL2_ADDR_W]),
+          .core_req_amo_op   (req_buf_out[YL2_DATA_W+YL2_STRB_W+4+:YL2_AMO_W]),
+          .core_req_amo_size (req_buf_out[YL2_DATA_W+YL2_STRB_W+3]),
+          .core_req_two_beats(req_buf_out[YL2_DATA_W+YL2_STRB_W+2]),
+          .core_req_data     (req_buf_out[YL2_STRB_W+2+:YL2_DATA_W]),
+          .core_req_mask     (req_buf_out[2+:YL2_STRB_W]),
+          .core_req_poison   (req_buf_out[1]),
+          .core_req_last     (req_buf_out[0]),
           .core_snp_valid    (core_snp_valid[c]),
           .core_snp_ready    (core_snp_ready[c]),
           .core_snp_opcode   (core_snp_opcode[c]),

@@ -1,29 +1,40 @@
 #!/usr/bin/env bash
 # Synthesizes the full design for ASAP7 with the Yosys step of the OpenROAD
-# flow and times the netlist with OpenSTA at the slow corner.
+# flow, buffers the netlist with OpenROAD and times it with OpenSTA at the
+# slow corner.
 # Usage: syn/run.sh [run folder]
+# With SYNTH_RETIME=1 the netlist already in the run folder is buffered and
+# timed again with the scripts of the tree, and Yosys is not run.
 set -eu
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 run=$(realpath -m "${1:-$root/build/synth}")
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
+src=$run/src
+netlist=$run/flow/results/asap7/yl2/base/1_2_yosys.v
+stat=$run/flow/reports/asap7/yl2/base/synth_stat.txt
 
 # Other edits may land while this runs, so the sources are copied first,
 # the RTL from a commit when SYNTH_COMMIT names one.
-rm -rf "$run"
-mkdir -p "$run/src"
-src=$run/src
-if [ -n "${SYNTH_COMMIT:-}" ]; then
-  git -C "$root" archive "$SYNTH_COMMIT" rtl | tar -x -C "$src"
-  echo "rtl from commit $(git -C "$root" rev-parse --short "$SYNTH_COMMIT")"
+if [ -n "${SYNTH_RETIME:-}" ]; then
+  for file in "$netlist" "$stat"; do
+    [ -s "$file" ] || { echo "FAIL missing $file"; exit 1; }
+  done
+  rm -rf "$src/syn"
+  echo "retiming the netlist in $run"
 else
-  cp -r "$root/rtl" "$src/"
-  echo "rtl from the working tree"
+  rm -rf "$run"
+  mkdir -p "$src"
+  if [ -n "${SYNTH_COMMIT:-}" ]; then
+    git -C "$root" archive "$SYNTH_COMMIT" rtl | tar -x -C "$src"
+    echo "rtl from commit $(git -C "$root" rev-parse --short "$SYNTH_COMMIT")"
+  else
+    cp -r "$root/rtl" "$src/"
+    echo "rtl from the working tree"
+  fi
 fi
 cp -r "$root/syn" "$src/"
 
-# Yosys is capped, so a blow-up stops the run instead of the machine.
-ulimit -v "${SYNTH_MEMORY_KB:-10485760}"
 export TMPDIR=/tmp
 
 expand() {
@@ -43,20 +54,24 @@ flow() {
   make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/config.mk" WORK_HOME="$run/flow" "$@"
 }
 
-start=$(date +%s)
-flow "$run/flow/results/asap7/yl2/base/1_2_yosys.v" >"$run/flow.log" 2>&1 || {
-  tail -30 "$run/flow.log"
-  echo "FAIL synthesis (see $run/flow.log)"
-  exit 1
-}
-echo "synthesis took $(($(date +%s) - start)) s"
-
-netlist=$run/flow/results/asap7/yl2/base/1_2_yosys.v
-stat=$run/flow/reports/asap7/yl2/base/synth_stat.txt
-for file in "$netlist" "$stat"; do
-  [ -s "$file" ] || { echo "FAIL missing $file"; exit 1; }
-done
-grep -h "Peak memory" "$run"/flow/logs/asap7/yl2/base/1_*_yosys*.log || true
+# Each tool runs under its own memory cap, so a blow-up stops the run
+# instead of the machine.
+if [ -z "${SYNTH_RETIME:-}" ]; then
+  start=$(date +%s)
+  (
+    ulimit -v "${SYNTH_MEMORY_KB:-10485760}"
+    flow "$netlist"
+  ) >"$run/flow.log" 2>&1 || {
+    tail -30 "$run/flow.log"
+    echo "FAIL synthesis (see $run/flow.log)"
+    exit 1
+  }
+  echo "synthesis took $(($(date +%s) - start)) s"
+  for file in "$netlist" "$stat"; do
+    [ -s "$file" ] || { echo "FAIL missing $file"; exit 1; }
+  done
+  grep -h "Peak memory" "$run"/flow/logs/asap7/yl2/base/1_*_yosys*.log || true
+fi
 
 # totals of the top module, submodules included
 synth_cells=$(awk '/=== design hierarchy ===/ { top = 1 }
@@ -67,17 +82,44 @@ synth_area=$(sed -n "s/^ *Chip area for top module '.yl2_top': *//p" "$stat")
   exit 1
 }
 
-# slow corner libraries as the flow lists them
-libs=$(flow -s print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
-[ -n "$libs" ] || { echo "FAIL no slow corner libraries"; exit 1; }
+# slow corner libraries, LEF views and excluded cells as the flow lists them
+setting() {
+  flow -s "print-$1" | sed -n "s/^$1: //p"
+}
+libs=$(setting WC_LIB_FILES)
+lefs="$(setting TECH_LEF) $(setting SC_LEF) $(setting ADDITIONAL_LEFS)"
+dont_use=$(setting DONT_USE_CELLS)
+[ -n "$libs" ] && [ -n "$dont_use" ] || {
+  echo "FAIL no slow corner libraries or excluded cells"
+  exit 1
+}
+
+buffered=$run/buffered.v
+start=$(date +%s)
+(
+  ulimit -v "${TIMING_MEMORY_KB:-16777216}"
+  YL2_NETLIST=$netlist YL2_SDC=$src/syn/constraint.sdc YL2_LIBS=$libs \
+    YL2_LEFS=$lefs YL2_DONT_USE=$dont_use YL2_BUFFERED=$buffered \
+    openroad -no_init -exit "$src/syn/buffer.tcl"
+) >"$run/buffer.log" 2>&1 && [ -s "$buffered" ] || {
+  tail -30 "$run/buffer.log"
+  echo "FAIL buffering (see $run/buffer.log)"
+  exit 1
+}
+echo "buffering took $(($(date +%s) - start)) s"
 
 report=$run/sta.log
-YL2_NETLIST=$netlist YL2_SDC=$src/syn/constraint.sdc YL2_LIBS=$libs \
-  sta -no_init -exit "$src/syn/sta.tcl" >"$report" 2>&1 || {
+start=$(date +%s)
+(
+  ulimit -v "${TIMING_MEMORY_KB:-16777216}"
+  YL2_NETLIST=$buffered YL2_SDC=$src/syn/constraint.sdc YL2_LIBS=$libs \
+    sta -no_init -exit "$src/syn/sta.tcl"
+) >"$report" 2>&1 || {
   tail -30 "$report"
   echo "FAIL timing (see $report)"
   exit 1
 }
+echo "timing took $(($(date +%s) - start)) s"
 
 # every figure must be in the report
 number='-?[0-9]+(\.[0-9]+)?'
