@@ -62,7 +62,7 @@ Units
      - role
    * - ``yl2_top``
      - block
-     - ports, parameters, reset synchronizer, wiring
+     - ports, parameters, reset synchronizer, a two-entry request buffer per core, wiring
    * - ``yl2_cport``
      - core
      - core handshakes, per-bank credits, grant and snoop merge, acknowledge window
@@ -506,38 +506,46 @@ Reads
 ~~~~~
 
 The read table holds eight transactions as a ring with three pointers: the
-tail (AR handshake), the splitter and the head (R). The splitter walks the
+tail (AR handshake), the splitter and the head, which frees entries in order
+once their ``rlast`` has been taken. Beats waiting in the R output queue
+therefore still count against the eight open reads. The splitter walks the
 burst a beat a cycle. At the first beat of every run in one line it takes the
-next of 16 reorder slots and pushes the line and slot into a two-entry queue
-towards ``yl2_iop_issue``. It stalls when no slot is free. The R walker starts
-a transaction only after the splitter has begun it, so a table entry is never
-freed under the splitter.
+lowest free of 16 reorder slots and pushes the line and slot into a two-entry
+queue towards ``yl2_iop_issue``. It stalls when no slot is free. The slot of a
+transaction's first run is kept per table entry, and every later slot is
+linked from the slot of the run before it.
+
+The R walker returns one transaction at a time. A transaction can be chosen
+once the splitter has begun it, both beats of its first line are in, and no
+older transaction of its ID is still to be walked. The oldest of those is
+chosen a cycle ahead, so one transaction follows another without a gap. A
+transaction that the splitter has not finished is chosen only when it is the
+oldest not yet walked. Its later runs then find their slots among those freed
+by its own earlier runs, which no other transaction holds. The walker follows
+the links from run to run and ends a run only once the next run has its slot,
+so it cannot lose its place if it catches up with the splitter.
 
 The reorder storage is a ``yl2_ram_1r1w`` of 32 rows of 256 bits, row {slot,
 beat}. Grant beats are written as they arrive, and a ready flag and a poison
-flag per row and an error flag per slot are kept in flops. Slots are freed in
-allocation order by the R walker at the last beat of each run, which waits for
-both beats of the grant even when the run needs one, so no late beat lands in a
-freed slot. The R walker issues a beat when its row is ready and the R output
+flag per row and an error flag per slot are kept in flops. A slot is freed by
+the R walker at the last beat of its run, which waits for both beats of the
+grant even when the run needs one, so no late beat lands in a freed slot. The R walker issues a beat when its row is ready and the R output
 queue has room for it and for the beat read in the previous cycle. The queue
 has three places, so a beat can be read every cycle while another waits on the
 channel and a stalled R channel loses nothing. The beat read from the array is
 masked to the lanes of the transfer in the cycle after the read and written to
 the output queue, whose flops drive the R channel.
 
-Because slots are allocated and freed in one order, R returns transactions in
-the order of their AR handshakes across all IDs.
-
 Writes
 ~~~~~~
 
 The write table holds eight transactions with a tail (AW handshake), a walk
-pointer (W) and a head, which frees answered entries in order. ``wready`` is
-high while the walk pointer has a transaction and, on the last beat of a run
-that writes any byte, while the two-entry queue towards ``yl2_iop_issue`` has
-room. Each beat's strobes, limited to the lanes of the transfer, are merged
-into a 64-byte gathering register with its byte mask, later beats overwriting
-earlier ones (as FIXED bursts need). The last beat of a run pushes the merged
+pointer (W) and a head, which frees entries in order once their B has been
+taken. ``wready`` is high while the walk pointer has a transaction and, on the
+last beat of a run that writes any byte, while the two-entry queue towards
+``yl2_iop_issue`` has room. Each beat's strobes, limited to the lanes of the
+transfer, are merged into a 64-byte gathering register with its byte mask,
+later beats overwriting earlier ones (as FIXED bursts need). The last beat of a run pushes the merged
 line and mask, unless the mask is empty, and increments the transaction's
 count of lines not yet granted. A grant decrements it. A transaction can be
 answered once the walk has passed it, its count is zero and no older open
@@ -661,7 +669,9 @@ before its access cycle, and that one stored decision both raises
 The error log registers the four banks' ``bk_err_*`` fields in a first stage
 and drops the corrected kinds. In the second stage the lowest-numbered bank
 with an event is logged when the log is empty, and every other event of that
-cycle, or any event while the log is full, sets the overflow bit. The
+cycle, or any event while the log is full, sets the overflow bit. A
+``bk_err_lost`` flag is registered beside its bank's event and also sets the
+overflow bit, whether that event is logged or not. The
 ``IRQ_STATUS`` bits of the four kinds and of the overflow are set from the
 same stage. Writing one to ``ERR_LOG`` bit 0 clears every field. When an error
 arrives in the cycle of the clear, the clear is applied first and that error is
@@ -840,6 +850,10 @@ Bank ports
      - out
      - 1, 4, 48, 4, 8
      - error event pulse for the log and counters
+   * - ``bk_err_lost``
+     - out
+     - 1
+     - pulse beside ``bk_err_valid``: a later error of the bank was dropped
    * - ``m_axi_*``
      - 
      - 
@@ -896,8 +910,12 @@ errors are sent on ``bk_err_*`` (at most one a cycle). Corrected errors are only
 counted through ``bk_event``.
 
 The tagpipe sends fatal errors at once. A data or memory error waits in one
-holding register per unit while the tagpipe sends, and one that arrives while
-its unit's register is full is not logged. ``bk_event`` is registered. The
+holding register per unit while the tagpipe sends, and the data register is
+sent ahead of the memory register. An error that arrives while its unit's
+register is full is not logged. Its register can only be full while an older
+error of the bank is being sent, so the bank raises ``bk_err_lost`` in the
+same cycle as that ``bk_err_valid`` rather than queueing the loss behind the
+registers. ``bk_event`` is registered. The
 tagpipe reports events 0 to 2 and 5 to 12 from T3 of the lookup (``tp_event``,
 one bit per event), and the bank adds the AW handshakes of its master (3), the
 targets of every snoop on the snoop lane (4) and the beats of ``dt_evt_corr``
@@ -1286,8 +1304,8 @@ Budgets
        entry must retire within 75 cycles of allocation (32 entries)
    * - hit latency
      - 14 cycles
-     - cport 1, crossbar 1, input queue 1, T0 to T4 5, data read 1,
-       correction 1, crossbar 1, cport 1, for 12 cycles
+     - request buffer 1, cport 1, crossbar 1, input queue 1, T0 to T4 5,
+       data read 1, correction 1, crossbar 1, cport 1, for 13 cycles
    * - clock
      - 2,353 ps
      - no stage holds more than one add-sized operation after a RAM read

@@ -73,8 +73,8 @@ Core port (one per core, ``c`` = 0 to 7)
 Every channel is a valid/ready channel. A transfer happens in a cycle in which
 both valid and ready are high. Valid must not wait for ready and, once
 asserted, stays asserted with stable fields until the transfer. Ready may
-depend on valid and on the fields (the request channel's ready depends on the
-addressed bank). A message with data is two consecutive beats (beat 0, then
+depend on valid and on the fields, except on the request channel, whose ready
+is a register output that depends on no input of the same cycle. A message with data is two consecutive beats (beat 0, then
 beat 1, ``last`` on beat 1) unless stated otherwise. Its header fields are
 repeated unchanged on both beats. A message without data is one beat with
 ``last`` high.
@@ -290,9 +290,10 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
 
    * - item
      - limit
-   * - read transactions open (AR accepted, last R beat not yet taken)
+   * - read transactions open (from the oldest AR whose last R beat has not
+       been taken to the newest AR accepted)
      - 8, over all IDs and for any one ID
-   * - write transactions open (from the oldest AW whose B has not been sent
+   * - write transactions open (from the oldest AW whose B has not been taken
        to the newest AW accepted)
      - 8, over all IDs and for any one ID
    * - read line requests in flight
@@ -305,12 +306,13 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
      - 1. A later request to the line waits until the first one is granted.
 
 ``arready`` and ``awready`` are low while eight transactions of their kind are
-open. Read data waits in the reorder storage until every earlier R beat has
-been taken, so R returns whole transactions in the order of their AR
-handshakes, for every ID. A B response is sent once the burst's line requests
+open. A read starts on R once the data of its first line is in the port and
+every earlier read of the same ID has been returned, so a read can be returned
+ahead of an older read of another ID whose data is not yet in. Once started, a
+read returns all its beats before any other read, waiting for the data of its
+later lines where needed. A B response is sent once the burst's line requests
 have been granted and every earlier write of the same ID has been answered, so
-a write can be answered ahead of an older write of another ID. A master must
-not rely on the order of R across IDs either.
+a write can be answered ahead of an older write of another ID.
 
 APB port
 ~~~~~~~~
@@ -847,14 +849,20 @@ codes 1 (uncorrectable data), 3 (fatal tag or state), 4 (write response) and 5
 (read response). A data error logs the full line address, the way, the beat
 and the syndrome of the first failing word. A fatal error logs the address of
 the line (its tag as read, where the tag is intact) and the way. A response
-error logs the line address of the transfer, and its way is zero. Corrected
-errors are counted, not logged.
+error logs the line address of the transfer, and its way is zero. Every R beat
+and every B response with an error is one error, so a line read whose two beats
+both return an error logs the first beat and sets the overflow bit with the
+second. Corrected errors are counted, not logged.
 
-Each bank passes at most one error a cycle to the log. When the errors of a
-bank come faster, the overflow bit for the later ones can be set some cycles
-after they occurred. An error that occurred shortly before a clear can
-therefore set the overflow bit after the clear, when a newer error has been
-logged by then.
+Each bank passes at most one error a cycle to the log, and keeps one data
+error and one memory response error waiting while it sends another. A waiting
+error reaches the log some cycles after it occurred, so one that occurred
+shortly before a clear can be logged after the clear. An error that finds no
+place to wait is not logged. It sets the overflow bit and ``IRQ_STATUS`` bit 4
+in the cycle in which the error its bank is sending at that time reaches the
+log, which is no later than it would have been logged itself. A lost error
+therefore sets the overflow bit after a clear only together with an older error
+of its bank that is logged or overflows in the same cycle.
 
 Event counters
 ~~~~~~~~~~~~~~

@@ -75,6 +75,79 @@ The checked properties are:
   from every state a state with no request outstanding can be reached (rumur
   ``liveness``).
 
+I/O agent against the I/O port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The uncached agent was compared with ``yl2_iop`` and with the handling of
+source 8 in the tag pipeline (``yl2_tagpipe_dec``) and the miss entries. The
+comparison found no difference in the messages, the states or the data.
+Where the model says nothing, the unit testbench of the port and the
+top-level I/O tests check the behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - aspect
+     - model
+     - RTL
+     - outcome
+   * - requests sent
+     - ReadUncached, partial and full-line WriteUncached and Atomic
+     - ReadUncached of one beat, and WriteUncached of one beat at the half
+       its mask covers or of two beats. The port sends no Atomic.
+     - agree. The model's Atomic stands for a core's Atomic on a line it does
+       not hold.
+   * - grants expected
+     - I with data for a read or an Atomic, I without data for a write. Any
+       other grant stops the run.
+     - a grant with data fills the read's reorder slot, and a grant without
+       data completes a write line. A grant without data for a read marks
+       the read failed (SLVERR, data zero) instead of hanging.
+     - agree. The banks never send the grant the model rejects.
+   * - read of a line held in M by an L1
+     - SnoopDowngrade to the owner, whose data is written to the line and
+       makes it dirty. The owner stays a sharer when it answers S. The grant
+       carries the owner's data. A miss is not allocated.
+     - a hit transaction with SnoopDowngrade to the owner, granted I with data
+       by the entry. A miss takes a non-allocating entry.
+     - agree
+   * - partial write to a line held in M
+     - SnoopInvalidate to every sharer, the owner's data written to the line,
+       then the request is looked up again and merged into that data
+     - a hit transaction with SnoopInvalidate to the sharers and the owner.
+       The request parks on the entry, replays and writes its bytes at T4.
+     - agree
+   * - full-line write to a line held in M
+     - the same path as a partial write
+     - the same path. The owner's data is written and then overwritten.
+     - agree
+   * - write to an absent line
+     - allocating miss, the fill installs the line clean with no sharers, then
+       the request is performed
+     - allocating miss, the request parks on the entry and replays
+     - agree
+   * - point at which a write is performed
+     - the lookup that grants it. Every later grant of the line carries its
+       value.
+     - T4 of the replayed lookup, which issues the data write and the grant
+       together. Accesses to one location reach the array in arrival order.
+       B is sent after the grants of every line of the burst.
+     - agree. Every core sees the write before its B.
+   * - requests of one line
+     - at most one in flight. The next waits for the grant.
+     - ``yl2_iop_issue`` holds a read or write whose line matches a request in
+       flight until that request's grant arrives.
+     - agree
+   * - order of responses
+     - grants of different lines in any order
+     - grants of different lines in any order, matched by line. R and B in
+       order within an ID, and in any order across IDs.
+     - agree. R and B order is outside the model.
+   * - line requests in flight
+     - one (``IO_REQUESTS`` 1)
+     - up to 16 reads and 16 writes
+     - not covered beyond two (see the results)
+
 Pipeline model
 --------------
 
@@ -142,9 +215,10 @@ model set the size.
        prefetch and class masks. Victim writes to memory are done at the
        completion, so the forwarding from the writeback buffer is not checked.
        Two I/O line requests in flight, which the run with ``IO_REQUESTS`` 2
-       covers up to its stop (see the results), and two I/O requests of one
-       line (see the open points). The I/O port's burst splitting, same-ID
-       order and write response, which are not messages of the core protocol.
+       covers up to its stop (see the results). Two I/O requests of one line,
+       which the port never has in flight. The I/O port's burst splitting,
+       same-ID order and write response, which are not messages of the core
+       protocol.
    * - ``yl2_pipe``
      - one set of two ways, three lines, two entries, one writeback entry,
        completion queue of one place, one merge per entry, two requesters,
@@ -272,12 +346,6 @@ Open points
   acknowledgement also holds the snoops behind it to other lines. This cannot
   deadlock, because grants and acknowledgements never wait for snoops (rule
   3), and the message model found no deadlock with two snoops queued per core.
-* The I/O port can have two line requests of one line outstanding at once (two
-  bursts on different IDs, or a read and a write). The interface specification
-  binds only the cores to one outstanding request per line, and does not say
-  whether the port holds the second request back or how two grants of one
-  line to source 8 are told apart. The message model keeps one I/O request per
-  line.
 
 Counterexamples
 ---------------
