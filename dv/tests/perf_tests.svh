@@ -47,51 +47,6 @@
     endcase
   endfunction
 
-  function automatic void perf_clear_window();
-    perf_cycles = 0;
-    perf_gnt_beats = 0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      perf_r_beats[bank] = 0;
-      perf_ar_count[bank] = 0;
-      perf_aw_count[bank] = 0;
-      perf_mshr_sum[bank] = 0;
-      perf_mshr_peak[bank] = 0;
-    end
-    gen_mem[0].u_mem.clear_stats();
-    gen_mem[1].u_mem.clear_stats();
-    gen_mem[2].u_mem.clear_stats();
-    gen_mem[3].u_mem.clear_stats();
-  endfunction
-
-  function automatic void perf_memory_occupancy(input int bank, output real average,
-                                                output int peak);
-    longint sum;
-    longint cycles;
-    case (bank)
-      0: begin
-        sum = gen_mem[0].u_mem.reads_outstanding_sum;
-        cycles = gen_mem[0].u_mem.cycles;
-        peak = gen_mem[0].u_mem.reads_outstanding_peak;
-      end
-      1: begin
-        sum = gen_mem[1].u_mem.reads_outstanding_sum;
-        cycles = gen_mem[1].u_mem.cycles;
-        peak = gen_mem[1].u_mem.reads_outstanding_peak;
-      end
-      2: begin
-        sum = gen_mem[2].u_mem.reads_outstanding_sum;
-        cycles = gen_mem[2].u_mem.cycles;
-        peak = gen_mem[2].u_mem.reads_outstanding_peak;
-      end
-      default: begin
-        sum = gen_mem[3].u_mem.reads_outstanding_sum;
-        cycles = gen_mem[3].u_mem.cycles;
-        peak = gen_mem[3].u_mem.reads_outstanding_peak;
-      end
-    endcase
-    average = cycles > 0 ? real'(sum) / real'(cycles) : 0.0;
-  endfunction
-
   always @(posedge clk) begin
     if (perf_window && rst_n) begin
       perf_cycles++;
@@ -155,202 +110,251 @@
     end
   end
 
-  function automatic void perf_core_knobs(input int lines_held, input int outstanding);
-    for (int core = 0; core < CORES; core++) begin
-      capacity[core] = lines_held;
-      max_outstanding[core] = outstanding;
-      grant_ready_pct[core] = 100;
-      snoop_ready_pct[core] = 100;
-      ack_delay_max[core] = 0;
-    end
-  endfunction
+  class perf_tests;
 
-  function automatic void perf_memory_knobs(input int read_latency);
-    for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, read_latency, 100, 1'b0, 1'b0);
-  endfunction
-
-  function automatic void perf_write_latency(input int latency);
-    gen_mem[0].u_mem.write_latency = latency;
-    gen_mem[1].u_mem.write_latency = latency;
-    gen_mem[2].u_mem.write_latency = latency;
-    gen_mem[3].u_mem.write_latency = latency;
-  endfunction
-
-  // miss phase monitors bound in the banks
-  function automatic void perf_phases_start();
-    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.start();
-    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.start();
-    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.start();
-    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.start();
-  endfunction
-
-  function automatic void perf_phases_stop();
-    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.stop();
-    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.stop();
-    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.stop();
-    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.stop();
-  endfunction
-
-  function automatic void perf_phases_report();
-    u_top.gen_bank[0].u_bank.u_yl2_bank_perf.report();
-    u_top.gen_bank[1].u_bank.u_yl2_bank_perf.report();
-    u_top.gen_bank[2].u_bank.u_yl2_bank_perf.report();
-    u_top.gen_bank[3].u_bank.u_yl2_bank_perf.report();
-  endfunction
-
-  task automatic perf_flush_all();
-    for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
-    wait_idle(64);
-  endtask
-
-  // private pools of one core each, so every read is a hit without snoops
-  task automatic test_perf_hit_bandwidth();
-    int lines_per_core;
-    real bytes_per_cycle;
-    longint memory_reads;
-    lines_per_core = SETS * 4 < 512 ? SETS * 4 : 512;
-    perf_core_knobs(32, 64);
-    perf_memory_knobs(20);
-    for (int core = 0; core < CORES; core++) begin
-      perf_pool[core].delete();
-      for (int index = 0; index < lines_per_core; index++) begin
-        int row;
-        row = core * (lines_per_core / BANKS) + index / BANKS;
-        perf_pool[core].push_back(make_line(index % BANKS, row % SETS,
-                                            PERF_HIT_TAG + longint'(row) / longint'(SETS), SET_BITS));
+    static function void perf_clear_window();
+      perf_cycles = 0;
+      perf_gnt_beats = 0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        perf_r_beats[bank] = 0;
+        perf_ar_count[bank] = 0;
+        perf_aw_count[bank] = 0;
+        perf_mshr_sum[bank] = 0;
+        perf_mshr_peak[bank] = 0;
       end
-      foreach (perf_pool[core][index]) push(core, CMD_LOAD, {perf_pool[core][index], 6'd0});
-    end
-    perf_flush_all();
+      gen_mem[0].u_mem.clear_stats();
+      gen_mem[1].u_mem.clear_stats();
+      gen_mem[2].u_mem.clear_stats();
+      gen_mem[3].u_mem.clear_stats();
+    endfunction
 
-    perf_stream_mode = 1'b0;
-    perf_feed_on = 1'b1;
-    run_cycles(PERF_RAMP);
-    perf_clear_window();
-    perf_window = 1'b1;
-    run_cycles(PERF_HIT_WINDOW);
-    perf_window = 1'b0;
-    perf_feed_on = 1'b0;
-
-    bytes_per_cycle = real'(perf_gnt_beats * 32) / real'(perf_cycles);
-    memory_reads = perf_ar_count[0] + perf_ar_count[1] + perf_ar_count[2] + perf_ar_count[3];
-    $display("PERF hit bandwidth: %0.1f bytes per cycle over %0d cycles (target %0.1f), %0d grant beats, %0d memory reads",
-             bytes_per_cycle, perf_cycles, PERF_HIT_BYTES_TARGET, perf_gnt_beats, memory_reads);
-    for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
-    if (bytes_per_cycle < PERF_HIT_BYTES_TARGET)
-      finish(1'b0, $sformatf("hit bandwidth %0.1f bytes per cycle below %0.1f", bytes_per_cycle,
-                             PERF_HIT_BYTES_TARGET));
-    if (memory_reads * 100 > perf_gnt_beats)
-      finish(1'b0, $sformatf("%0d memory reads in the window, the stream was not hits",
-                             memory_reads));
-    wait_idle(64);
-  endtask
-
-  // Every way is filled, odd ways by stores, so victims alternate clean and dirty. Loads and
-  // stores both insert at the same RRPV and evictions keep it, so each set gives up its prefill
-  // ways in way order.
-  task automatic test_perf_stream();
-    int failed_banks;
-    longint reads;
-    longint writes;
-    real write_share;
-    if (PREF_EN == 0) finish(1'b0, "the stream is measured with the prefetcher built in");
-    perf_core_knobs(48, 64);
-    perf_memory_knobs(20);
-    perf_write_latency(20);
-    for (int way = 0; way < PERF_WAYS; way++)
-      for (int set = 0; set < SETS; set++)
-        for (int bank = 0; bank < BANKS; bank++) begin
-          int core;
-          logic [47:0] addr;
-          core = (set * BANKS + bank + way) % CORES;
-          addr = {make_line(bank, set, PERF_PREFILL_TAG + longint'(way), SET_BITS), 6'd0};
-          push(core, way % 2 == 1 ? CMD_STORE : CMD_LOAD, addr);
+    static function void perf_memory_occupancy(input int bank, output real average,
+                                               output int peak);
+      longint sum;
+      longint cycles;
+      case (bank)
+        0: begin
+          sum = gen_mem[0].u_mem.reads_outstanding_sum;
+          cycles = gen_mem[0].u_mem.cycles;
+          peak = gen_mem[0].u_mem.reads_outstanding_peak;
         end
-    perf_flush_all();
-    $display("PERF stream: prefill of %0d lines done at cycle %0d", SETS * BANKS * PERF_WAYS,
-             cycle_count);
+        1: begin
+          sum = gen_mem[1].u_mem.reads_outstanding_sum;
+          cycles = gen_mem[1].u_mem.cycles;
+          peak = gen_mem[1].u_mem.reads_outstanding_peak;
+        end
+        2: begin
+          sum = gen_mem[2].u_mem.reads_outstanding_sum;
+          cycles = gen_mem[2].u_mem.cycles;
+          peak = gen_mem[2].u_mem.reads_outstanding_peak;
+        end
+        default: begin
+          sum = gen_mem[3].u_mem.reads_outstanding_sum;
+          cycles = gen_mem[3].u_mem.cycles;
+          peak = gen_mem[3].u_mem.reads_outstanding_peak;
+        end
+      endcase
+      average = cycles > 0 ? real'(sum) / real'(cycles) : 0.0;
+    endfunction
 
-    // memory answers reads and writes after 60 cycles and never stalls
-    perf_memory_knobs(PERF_MEMORY_LATENCY);
-    perf_write_latency(PERF_MEMORY_LATENCY);
-    for (int core = 0; core < CORES; core++) perf_stream_next[core] = 0;
-    perf_stream_mode = 1'b1;
-    perf_feed_on = 1'b1;
-    run_cycles(PERF_RAMP);
-    perf_clear_window();
-    perf_phases_start();
-    perf_window = 1'b1;
-    run_cycles(PERF_STREAM_WINDOW);
-    perf_window = 1'b0;
-    perf_phases_stop();
-    perf_feed_on = 1'b0;
-    perf_stream_mode = 1'b0;
+    static function void perf_core_knobs(input int lines_held, input int outstanding);
+      for (int core = 0; core < CORES; core++) begin
+        capacity[core] = lines_held;
+        max_outstanding[core] = outstanding;
+        grant_ready_pct[core] = 100;
+        snoop_ready_pct[core] = 100;
+        ack_delay_max[core] = 0;
+      end
+    endfunction
 
-    failed_banks = 0;
-    reads = 0;
-    writes = 0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      real busy;
-      real memory_average;
-      int memory_peak;
-      busy = real'(perf_r_beats[bank]) / real'(perf_cycles);
-      perf_memory_occupancy(bank, memory_average, memory_peak);
-      $display("PERF stream bank %0d: R busy %0.1f%% (target %0.0f%%), %0d reads, %0d writes, MSHR average %0.1f peak %0d, reads outstanding average %0.1f peak %0d",
-               bank, 100.0 * busy, 100.0 * PERF_R_BUSY_TARGET, perf_ar_count[bank],
-               perf_aw_count[bank], real'(perf_mshr_sum[bank]) / real'(perf_cycles),
-               perf_mshr_peak[bank], memory_average, memory_peak);
-      if (busy < PERF_R_BUSY_TARGET) failed_banks++;
-      reads += perf_ar_count[bank];
-      writes += perf_aw_count[bank];
-    end
-    perf_phases_report();
-    write_share = reads > 0 ? real'(writes) / real'(reads) : 0.0;
-    $display("PERF stream: %0d cycles, writebacks %0.1f%% of reads (required %0.0f%% to %0.0f%%)",
-             perf_cycles, 100.0 * write_share, 100.0 * PERF_DIRTY_LOW, 100.0 * PERF_DIRTY_HIGH);
-    for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
-    if (write_share < PERF_DIRTY_LOW || write_share > PERF_DIRTY_HIGH)
-      finish(1'b0, $sformatf("writebacks are %0.1f%% of the reads, not half", 100.0 * write_share));
-    if (failed_banks > 0)
-      finish(1'b0, $sformatf("R busy below %0.0f%% on %0d banks", 100.0 * PERF_R_BUSY_TARGET,
-                             failed_banks));
-    wait_idle(64);
-  endtask
+    static function void perf_memory_knobs(input int read_latency);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, read_latency, 100, 1'b0, 1'b0);
+    endfunction
 
-  // one request at a time into an idle block
-  task automatic test_perf_hit_latency();
-    logic [47:0] lines[16];
-    perf_core_knobs(64, 8);
-    perf_memory_knobs(20);
-    for (int index = 0; index < 16; index++) begin
-      lines[index] = address(index % BANKS, (index * 37 + 5) % SETS, PERF_LATENCY_TAG + longint'(index), 0);
-      push(1, CMD_LOAD, lines[index]);
-    end
-    push(1, CMD_FLUSH, '0);
-    wait_idle(64);
+    static function void perf_write_latency(input int latency);
+      gen_mem[0].u_mem.write_latency = latency;
+      gen_mem[1].u_mem.write_latency = latency;
+      gen_mem[2].u_mem.write_latency = latency;
+      gen_mem[3].u_mem.write_latency = latency;
+    endfunction
 
-    perf_latency_count = 0;
-    perf_latency_max = 0;
-    perf_latency_sum = 0;
-    perf_request_cycle.delete();
-    perf_latency_on = 1'b1;
-    for (int index = 0; index < 16; index++) begin
-      push(0, CMD_LOAD, lines[index]);
-      wait_idle(32);
-    end
-    perf_latency_on = 1'b0;
+    // miss phase monitors bound in the banks
+    static function void perf_phases_start();
+      u_top.gen_bank[0].u_bank.u_yl2_bank_perf.start();
+      u_top.gen_bank[1].u_bank.u_yl2_bank_perf.start();
+      u_top.gen_bank[2].u_bank.u_yl2_bank_perf.start();
+      u_top.gen_bank[3].u_bank.u_yl2_bank_perf.start();
+    endfunction
 
-    $display("PERF hit latency: worst %0d cycles (line %h), average %0.1f over %0d hits (target %0d)",
-             perf_latency_max, perf_latency_worst_line,
-             perf_latency_count > 0 ? real'(perf_latency_sum) / real'(perf_latency_count) : 0.0,
-             perf_latency_count, PERF_HIT_LATENCY_TARGET);
-    if (perf_latency_count != 16)
-      finish(1'b0, $sformatf("%0d of 16 hit latencies measured", perf_latency_count));
-    if (perf_latency_max > PERF_HIT_LATENCY_TARGET)
-      finish(1'b0, $sformatf("hit latency %0d cycles above %0d", perf_latency_max,
-                             PERF_HIT_LATENCY_TARGET));
-  endtask
+    static function void perf_phases_stop();
+      u_top.gen_bank[0].u_bank.u_yl2_bank_perf.stop();
+      u_top.gen_bank[1].u_bank.u_yl2_bank_perf.stop();
+      u_top.gen_bank[2].u_bank.u_yl2_bank_perf.stop();
+      u_top.gen_bank[3].u_bank.u_yl2_bank_perf.stop();
+    endfunction
 
-  `TB_TEST(perf_hit_bandwidth, test_perf_hit_bandwidth())
-  `TB_TEST(perf_stream, test_perf_stream())
-  `TB_TEST(perf_hit_latency, test_perf_hit_latency())
+    static function void perf_phases_report();
+      u_top.gen_bank[0].u_bank.u_yl2_bank_perf.report();
+      u_top.gen_bank[1].u_bank.u_yl2_bank_perf.report();
+      u_top.gen_bank[2].u_bank.u_yl2_bank_perf.report();
+      u_top.gen_bank[3].u_bank.u_yl2_bank_perf.report();
+    endfunction
+
+    static task perf_flush_all();
+      for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
+      wait_idle(64);
+    endtask
+
+    // private pools of one core each, so every read is a hit without snoops
+    static task test_perf_hit_bandwidth();
+      int lines_per_core;
+      real bytes_per_cycle;
+      longint memory_reads;
+      lines_per_core = SETS * 4 < 512 ? SETS * 4 : 512;
+      perf_core_knobs(32, 64);
+      perf_memory_knobs(20);
+      for (int core = 0; core < CORES; core++) begin
+        perf_pool[core].delete();
+        for (int index = 0; index < lines_per_core; index++) begin
+          int row;
+          row = core * (lines_per_core / BANKS) + index / BANKS;
+          perf_pool[core].push_back(make_line(index % BANKS, row % SETS,
+                                              PERF_HIT_TAG + longint'(row) / longint'(SETS), SET_BITS));
+        end
+        foreach (perf_pool[core][index]) push(core, CMD_LOAD, {perf_pool[core][index], 6'd0});
+      end
+      perf_flush_all();
+
+      perf_stream_mode = 1'b0;
+      perf_feed_on = 1'b1;
+      run_cycles(PERF_RAMP);
+      perf_clear_window();
+      perf_window = 1'b1;
+      run_cycles(PERF_HIT_WINDOW);
+      perf_window = 1'b0;
+      perf_feed_on = 1'b0;
+
+      bytes_per_cycle = real'(perf_gnt_beats * 32) / real'(perf_cycles);
+      memory_reads = perf_ar_count[0] + perf_ar_count[1] + perf_ar_count[2] + perf_ar_count[3];
+      $display("PERF hit bandwidth: %0.1f bytes per cycle over %0d cycles (target %0.1f), %0d grant beats, %0d memory reads",
+               bytes_per_cycle, perf_cycles, PERF_HIT_BYTES_TARGET, perf_gnt_beats, memory_reads);
+      for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+      if (bytes_per_cycle < PERF_HIT_BYTES_TARGET)
+        finish(1'b0, $sformatf("hit bandwidth %0.1f bytes per cycle below %0.1f", bytes_per_cycle,
+                               PERF_HIT_BYTES_TARGET));
+      if (memory_reads * 100 > perf_gnt_beats)
+        finish(1'b0, $sformatf("%0d memory reads in the window, the stream was not hits",
+                               memory_reads));
+      wait_idle(64);
+    endtask
+
+    // Every way is filled, odd ways by stores, so victims alternate clean and dirty. Loads and
+    // stores both insert at the same RRPV and evictions keep it, so each set gives up its prefill
+    // ways in way order.
+    static task test_perf_stream();
+      int failed_banks;
+      longint reads;
+      longint writes;
+      real write_share;
+      if (PREF_EN == 0) finish(1'b0, "the stream is measured with the prefetcher built in");
+      perf_core_knobs(48, 64);
+      perf_memory_knobs(20);
+      perf_write_latency(20);
+      for (int way = 0; way < PERF_WAYS; way++)
+        for (int set = 0; set < SETS; set++)
+          for (int bank = 0; bank < BANKS; bank++) begin
+            int core;
+            logic [47:0] addr;
+            core = (set * BANKS + bank + way) % CORES;
+            addr = {make_line(bank, set, PERF_PREFILL_TAG + longint'(way), SET_BITS), 6'd0};
+            push(core, way % 2 == 1 ? CMD_STORE : CMD_LOAD, addr);
+          end
+      perf_flush_all();
+      $display("PERF stream: prefill of %0d lines done at cycle %0d", SETS * BANKS * PERF_WAYS,
+               cycle_count);
+
+      // memory answers reads and writes after 60 cycles and never stalls
+      perf_memory_knobs(PERF_MEMORY_LATENCY);
+      perf_write_latency(PERF_MEMORY_LATENCY);
+      for (int core = 0; core < CORES; core++) perf_stream_next[core] = 0;
+      perf_stream_mode = 1'b1;
+      perf_feed_on = 1'b1;
+      run_cycles(PERF_RAMP);
+      perf_clear_window();
+      perf_phases_start();
+      perf_window = 1'b1;
+      run_cycles(PERF_STREAM_WINDOW);
+      perf_window = 1'b0;
+      perf_phases_stop();
+      perf_feed_on = 1'b0;
+      perf_stream_mode = 1'b0;
+
+      failed_banks = 0;
+      reads = 0;
+      writes = 0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        real busy;
+        real memory_average;
+        int memory_peak;
+        busy = real'(perf_r_beats[bank]) / real'(perf_cycles);
+        perf_memory_occupancy(bank, memory_average, memory_peak);
+        $display("PERF stream bank %0d: R busy %0.1f%% (target %0.0f%%), %0d reads, %0d writes, MSHR average %0.1f peak %0d, reads outstanding average %0.1f peak %0d",
+                 bank, 100.0 * busy, 100.0 * PERF_R_BUSY_TARGET, perf_ar_count[bank],
+                 perf_aw_count[bank], real'(perf_mshr_sum[bank]) / real'(perf_cycles),
+                 perf_mshr_peak[bank], memory_average, memory_peak);
+        if (busy < PERF_R_BUSY_TARGET) failed_banks++;
+        reads += perf_ar_count[bank];
+        writes += perf_aw_count[bank];
+      end
+      perf_phases_report();
+      write_share = reads > 0 ? real'(writes) / real'(reads) : 0.0;
+      $display("PERF stream: %0d cycles, writebacks %0.1f%% of reads (required %0.0f%% to %0.0f%%)",
+               perf_cycles, 100.0 * write_share, 100.0 * PERF_DIRTY_LOW, 100.0 * PERF_DIRTY_HIGH);
+      for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+      if (write_share < PERF_DIRTY_LOW || write_share > PERF_DIRTY_HIGH)
+        finish(1'b0, $sformatf("writebacks are %0.1f%% of the reads, not half", 100.0 * write_share));
+      if (failed_banks > 0)
+        finish(1'b0, $sformatf("R busy below %0.0f%% on %0d banks", 100.0 * PERF_R_BUSY_TARGET,
+                               failed_banks));
+      wait_idle(64);
+    endtask
+
+    // one request at a time into an idle block
+    static task test_perf_hit_latency();
+      logic [47:0] lines[16];
+      perf_core_knobs(64, 8);
+      perf_memory_knobs(20);
+      for (int index = 0; index < 16; index++) begin
+        lines[index] = address(index % BANKS, (index * 37 + 5) % SETS, PERF_LATENCY_TAG + longint'(index), 0);
+        push(1, CMD_LOAD, lines[index]);
+      end
+      push(1, CMD_FLUSH, '0);
+      wait_idle(64);
+
+      perf_latency_count = 0;
+      perf_latency_max = 0;
+      perf_latency_sum = 0;
+      perf_request_cycle.delete();
+      perf_latency_on = 1'b1;
+      for (int index = 0; index < 16; index++) begin
+        push(0, CMD_LOAD, lines[index]);
+        wait_idle(32);
+      end
+      perf_latency_on = 1'b0;
+
+      $display("PERF hit latency: worst %0d cycles (line %h), average %0.1f over %0d hits (target %0d)",
+               perf_latency_max, perf_latency_worst_line,
+               perf_latency_count > 0 ? real'(perf_latency_sum) / real'(perf_latency_count) : 0.0,
+               perf_latency_count, PERF_HIT_LATENCY_TARGET);
+      if (perf_latency_count != 16)
+        finish(1'b0, $sformatf("%0d of 16 hit latencies measured", perf_latency_count));
+      if (perf_latency_max > PERF_HIT_LATENCY_TARGET)
+        finish(1'b0, $sformatf("hit latency %0d cycles above %0d", perf_latency_max,
+                               PERF_HIT_LATENCY_TARGET));
+    endtask
+
+  endclass
+
+  `TB_TEST(perf_hit_bandwidth, perf_tests::test_perf_hit_bandwidth())
+  `TB_TEST(perf_stream, perf_tests::test_perf_stream())
+  `TB_TEST(perf_hit_latency, perf_tests::test_perf_hit_latency())
