@@ -2,6 +2,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 BUILD ?= build
+SHELL := bash
 
 TOP := yl2_top
 FILES := rtl/yl2.f
@@ -9,44 +10,79 @@ WAIVERS := dv/lint/waivers.vlt
 NO_OPTIONS := PREF_EN=0 PART_EN=0 AMO_EN=0 IOP_EN=0
 
 # a listed script that is missing fails the target
-TEST_SCRIPTS := dv/unit/lib/run.sh dv/unit/fabric/run.sh dv/tb/run.sh
-TEST_SCRIPTS += $(filter-out $(TEST_SCRIPTS),$(wildcard dv/unit/*/run.sh))
+UNIT_SCRIPTS := dv/unit/lib/run.sh dv/unit/fabric/run.sh
+UNIT_SCRIPTS += $(filter-out $(UNIT_SCRIPTS),$(wildcard dv/unit/*/run.sh))
+TOP_SCRIPT := dv/tb/run.sh
+TEST_JOBS ?= $(shell nproc)
+
+# every Verilator C++ compile goes through ccache, kept in the build folder so an empty HOME works
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+# Verilator precompiles its headers, which ccache accepts only with these relaxed checks
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all lint elab test soak model clean
 
 all: lint elab test
 
-lint:
+# the two builds are linted as separate targets, so make -j runs them side by side
+.PHONY: lint-default lint-options-off
+
+lint: lint-default lint-options-off
+
+lint-default:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES) $(WAIVERS)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES) $(WAIVERS) $(addprefix -G,$(NO_OPTIONS))
 	$(SLANG) -q --top $(TOP) -f $(FILES)
+
+lint-options-off:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES) $(WAIVERS) $(addprefix -G,$(NO_OPTIONS))
 	$(SLANG) -q --top $(TOP) -f $(FILES) $(addprefix -G ,$(NO_OPTIONS))
 
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# the scripts run side by side, each into its own log, and the logs are printed in order
-test:
+# Scripts run side by side, at most TEST_JOBS at once, each into its own log, and the logs are
+# printed in order. A script that passed on a clean tree records the commit, so make mutants can
+# take it as its baseline.
+define run_scripts
 	@failed=0; \
 	mkdir -p $(BUILD); \
-	for script in $(TEST_SCRIPTS); do \
+	tree=$$(git status --porcelain -- rtl dv 2> /dev/null | grep -q . && echo modified || \
+	  git rev-parse --verify -q HEAD 2> /dev/null || echo unknown); \
+	for script in $(1); do \
 	  name=$$(basename $$(dirname $$script)); \
-	  if [ $$script = dv/tb/run.sh ]; then name=env; fi; \
+	  if [ $$script = $(TOP_SCRIPT) ]; then name=env; fi; \
+	  rm -f $(BUILD)/$$name.status $(BUILD)/$$name.revision; \
 	  if [ -f $$script ]; then \
-	    (bash $$script $(BUILD)/$$name > $(BUILD)/$$name.log 2>&1; echo $$? > $(BUILD)/$$name.status) & \
+	    while [ $$(jobs -rp | wc -l) -ge $(TEST_JOBS) ]; do sleep 1; done; \
+	    (bash $$script $(BUILD)/$$name > $(BUILD)/$$name.log 2>&1; echo $$? > $(BUILD)/$$name.status; \
+	      echo $$tree > $(BUILD)/$$name.revision) & \
 	  fi; \
 	done; \
 	wait; \
-	for script in $(TEST_SCRIPTS); do \
+	for script in $(1); do \
 	  name=$$(basename $$(dirname $$script)); \
-	  if [ $$script = dv/tb/run.sh ]; then name=env; fi; \
+	  if [ $$script = $(TOP_SCRIPT) ]; then name=env; fi; \
 	  if [ ! -f $$script ]; then echo "FAIL $$script is missing"; failed=1; continue; fi; \
 	  echo "== $$script"; \
 	  cat $(BUILD)/$$name.log; \
 	  [ "$$(cat $(BUILD)/$$name.status)" = 0 ] || failed=1; \
 	done; \
 	exit $$failed
+endef
+
+.PHONY: test-unit test-top
+
+test:
+	$(call run_scripts,$(TOP_SCRIPT) $(UNIT_SCRIPTS))
+
+test-unit:
+	$(call run_scripts,$(UNIT_SCRIPTS))
+
+test-top:
+	$(call run_scripts,$(TOP_SCRIPT))
 
 # long random runs, outside CI
 soak:
@@ -58,18 +94,18 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport pref
+MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport iop pref
 MUTANT_JOBS ?= 2
 # rows that name a top-level entry, one whole-block build each, outside CI
-MUTANT_TOP_UNITS := top iop csr
+MUTANT_TOP_UNITS := top csr
 
 .PHONY: mutants mutants-top
 
 mutants:
-	bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
+	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_OUT=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
 
 mutants-top:
-	bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
+	MUTANT_OUT=$(abspath $(BUILD))/mutants-top bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
 .PHONY: synth
 

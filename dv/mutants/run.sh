@@ -48,14 +48,14 @@ copy_tree() {
 # when the log shows no build or lint failure, because those are not kills.
 build_failure='^FAIL.*(build\.log|[ /]build$|\(build failed\)$)|^FAIL:? lint'
 run_test() {
-  local dir=$1 test=$2
+  local dir=$1 test=$2 fail_fast=${3:-}
   local script=${test%% *}
   if [ "$script" != "$test" ]; then
     # a top-level row names one list entry, which runs alone in its own build
     echo "${test#* }" >"$dir/list.txt"
     (cd "$dir/tree" && LIST="$dir/list.txt" timeout "$limit" bash "$script" "$dir/out") >"$dir/test.log" 2>&1
   else
-    (cd "$dir/tree" && timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+    (cd "$dir/tree" && FAIL_FAST=$fail_fast timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
   fi
   local rc=$?
   if [ $rc -eq 0 ]; then
@@ -73,6 +73,15 @@ run_test() {
 # baseline folder of a test, one per script and list entry
 base_name() {
   echo "$1" | sed -e 's|^dv/||' -e 's|/run\.sh||' -e 's|[^A-Za-z0-9_.=-]\+|_|g'
+}
+
+# a finished copy keeps its logs only, because forty copies with their objects fill a small disk
+prune() {
+  rm -rf "$1/tree"
+  if [ -d "$1/out" ]; then
+    find "$1/out" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' -o -name '*.cpp' \
+      -o -name '*.h' -o -name '*.d' \) -delete
+  fi
 }
 
 run_mutant() {
@@ -105,27 +114,45 @@ run_mutant() {
     elif [ "$(cat "$out/base/$(base_name "$test").result" 2>/dev/null)" != passed ]; then
       status=no-baseline
     else
-      status=$(run_test "$dir" "$test")
+      status=$(run_test "$dir" "$test" 1)
       status=${status/passed/survived}
       status=${status/failed/killed}
     fi
   fi
   printf '%s\t%s\t%s\n' "$id" "$unit" "$status" | tee "$dir/result"
+  prune "$dir"
 }
 
 throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
 
-# unmutated copies first, one per test
+# A unit bench that make test ran whole on this same commit, with rtl and dv unmodified, and that
+# passed there serves as its own baseline. Every other test gets an unmutated copy first.
+reused_baseline() {
+  local script=$1 name
+  [ -n "${MUTANT_BASELINE:-}" ] || return 1
+  [[ $script == dv/unit/*/run.sh ]] || return 1
+  name=$(basename "$(dirname "$script")")
+  [ "$(cat "$MUTANT_BASELINE/$name.status" 2>/dev/null)" = 0 ] &&
+    [ "$(cat "$MUTANT_BASELINE/$name.revision" 2>/dev/null)" = "$revision" ]
+}
+
 mapfile -t tests < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
+mkdir -p "$out/base"
 for test in "${tests[@]}"; do
+  name=$(base_name "$test")
+  if reused_baseline "$test"; then
+    echo passed >"$out/base/$name.result"
+    echo "baseline $test: passed in make test at $revision"
+    continue
+  fi
   throttle
   (
-    name=$(base_name "$test")
     copy_tree "$out/base/$name"
     run_test "$out/base/$name" "$test" >"$out/base/$name.result"
     echo "baseline $test: $(cat "$out/base/$name.result")"
+    prune "$out/base/$name"
   ) &
 done
 wait

@@ -2,7 +2,8 @@
 # Usage: dv/tb/run.sh [build folder]
 # LIST=file picks the test list (default dv/tests/list.txt), TESTS=regex selects entries by
 # name, JOBS=n runs that many tests at once, BUILD_JOBS=n shares n compile jobs among the
-# configurations, OPT sets the C++ optimization (default -O1).
+# configurations, OPT sets the C++ optimization of the code that runs every cycle (default -O1)
+# and OPT_SLOW that of the code that runs once (default -O0).
 # TOP_FILES="a.sv b.sv" replaces rtl/yl2.f and SVA_FILES replaces dv/sva/*.sv (bring-up only).
 set -u
 
@@ -13,6 +14,8 @@ known=$root/dv/tests/known_issues.txt
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-$(nproc)}
 filter=${TESTS:-.}
+opt_fast=${OPT:--O1}
+opt_slow=${OPT_SLOW:--O0}
 
 # parameter string to a configuration name
 config_of() {
@@ -54,15 +57,27 @@ model_files() {
   done
 }
 
+# source files of a file list, nested lists included
+list_files() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    case $line in
+      '' | '//'* | '#'* | +*) ;;
+      -f\ *) list_files "${line#-f }" ;;
+      *) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
 # every input of a build, so an unchanged configuration is not built again
 source_digest() {
   local files
   files=$(cd "$root" && {
     if [ -n "${TOP_FILES:-}" ]; then echo "$TOP_FILES" | tr ' ' '\n'; else
-      grep -v -E '^\s*(//|#|$|\+)' rtl/yl2.f; fi
-    ls rtl/include/* dv/tb/* dv/tests/*.svh dv/model/*.c ${SVA_FILES:-dv/sva/*.sv}
+      list_files rtl/yl2.f; fi
+    ls rtl/include/* dv/tb/* dv/tests/*.svh dv/model/*.c ${SVA_FILES:-dv/sva/*.sv} dv/sva/*.svh
   } | sort -u)
-  (cd "$root" && cat $files 2>/dev/null; echo "$files ${OPT:--O1} $(sources)") | sha1sum |
+  (cd "$root" && cat $files 2>/dev/null; echo "$files $opt_fast $opt_slow $(sources)") | sha1sum |
     cut -d' ' -f1
 }
 
@@ -87,7 +102,8 @@ build_config() {
   (cd "$root" && ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing --top-module tb_top \
     -j "$threads" --output-groups $((threads * 2)) --Mdir "$dir/obj" -o sim \
     --timescale 1ns/1ps --x-initial unique --x-assign unique \
-    -CFLAGS "${OPT:--O1}" -CFLAGS -Wno-unused-result \
+    -MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_GLOBAL=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow" \
+    -CFLAGS -Wno-unused-result \
     --output-split 4000 --output-split-cfuncs 400 \
     -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
     +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests dv/tb/tb.vlt \

@@ -15,7 +15,10 @@ rtl=(rtl/bank/yl2_data.v rtl/bank/yl2_data_sub.v rtl/bank/yl2_data_alu.v
 status=0
 
 result() {
-  if [ "$2" -eq 0 ]; then echo "PASS $1"; else echo "FAIL $1"; status=1; fi
+  if [ "$2" -eq 0 ]; then echo "PASS $1"; return; fi
+  echo "FAIL $1"
+  status=1
+  [ -z "${FAIL_FAST:-}" ] || exit 1
 }
 
 # lint at the corners of the parameters
@@ -35,12 +38,22 @@ build() {
     dv/unit/data/tb_data.sv dv/sva/yl2_data_sva.sv "${rtl[@]}" > "$out/build_$name.log" 2>&1
 }
 
-build default -GSETS=32 -GAMO_EN=1 &
-pid_default=$!
-build sets512 -GSETS=512 -GAMO_EN=1 &
-pid_sets512=$!
-build noamo -GSETS=32 -GAMO_EN=0 &
-pid_noamo=$!
+declare -A build_pid=()
+launch() {
+  case $1 in
+    default) build default -GSETS=32 -GAMO_EN=1 & ;;
+    sets512) build sets512 -GSETS=512 -GAMO_EN=1 & ;;
+    noamo) build noamo -GSETS=32 -GAMO_EN=0 & ;;
+  esac
+  build_pid[$1]=$!
+}
+
+# with FAIL_FAST a configuration is built only when its cases come up, so nothing is left running
+if [ -z "${FAIL_FAST:-}" ]; then
+  for config in default sets512 noamo; do
+    launch $config
+  done
+fi
 
 run() {
   local config=$1 test=$2 seed=$3
@@ -53,8 +66,8 @@ run() {
 }
 
 for config in default sets512 noamo; do
-  pid_var="pid_$config"
-  if ! wait "${!pid_var}"; then
+  [ -n "${build_pid[$config]:-}" ] || launch $config
+  if ! wait "${build_pid[$config]}"; then
     tail -20 "$out/build_$config.log"
     result "$config/build" 1
     continue

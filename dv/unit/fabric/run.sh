@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=$(mkdir -p "${1:-$root/build/fabric}" && cd "${1:-$root/build/fabric}" && pwd)
 cd "$root"
 
-sources=(
+fabric_sources=(
   dv/unit/fabric/tb_fabric_pkg.sv
   rtl/lib/yl2_fifo.v
   rtl/lib/yl2_rr_arb.v
@@ -31,26 +31,6 @@ sources=(
   dv/sva/yl2_pref_sva.sv
 )
 
-verilator --binary --assert --timing --x-initial unique \
-  --top-module tb_fabric +incdir+rtl/include \
-  --Mdir "$out/obj" -o tb_fabric --build-jobs 2 -CFLAGS -O1 \
-  "${sources[@]}" > "$out/build.log" 2>&1 || {
-  tail -30 "$out/build.log"
-  echo "FAIL fabric build"
-  exit 1
-}
-
-tests=(
-  "random 1 20000"
-  "random 2 20000"
-  "random 3 50000"
-  "rr 1 20000"
-  "rr 2 20000"
-  "window 1 0"
-  "window_full 1 0"
-  "io 1 0"
-)
-
 iop_sources=(
   rtl/lib/yl2_fifo.v
   rtl/lib/yl2_rr_arb.v
@@ -71,46 +51,88 @@ iop_sources=(
   dv/sva/yl2_iop_sva.sv
 )
 
-# the I/O port alone, against a bank model and a byte reference
-verilator --binary --assert --timing --x-initial unique \
-  --top-module tb_iop +incdir+rtl/include \
-  --Mdir "$out/iop_obj" -o tb_iop --build-jobs 2 -CFLAGS -O1 \
-  "${iop_sources[@]}" > "$out/iop_build.log" 2>&1 || {
-  tail -30 "$out/iop_build.log"
-  echo "FAIL iop build"
-  exit 1
-}
+fabric_tests=(
+  "random 1 20000"
+  "random 2 20000"
+  "random 3 50000"
+  "rr 1 20000"
+  "rr 2 20000"
+  "window 1 0"
+  "window_full 1 0"
+  "io 1 0"
+)
 
+# the I/O port alone, against a bank model and a byte reference
 iop_tests=(
   "directed 1"
   "random 1"
   "random 2"
 )
 
-failed=0
-for entry in "${iop_tests[@]}"; do
-  read -r name seed <<<"$entry"
-  log="$out/iop_${name}_${seed}.log"
-  if "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" > "$log" 2>&1 &&
-    grep -q "^PASS iop $name seed $seed" "$log"; then
-    echo "PASS iop $name seed $seed"
-  else
-    echo "FAIL iop $name seed $seed (see $log)"
-    failed=1
+build_bench() {
+  local name=$1 top=$2
+  shift 2
+  verilator --binary --assert --timing --x-initial unique \
+    --top-module "$top" +incdir+rtl/include \
+    --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 -CFLAGS "${OPT:--O1}" \
+    "$@" > "$out/${name}_build.log" 2>&1
+}
+
+declare -A build_pid=()
+launch() {
+  case $1 in
+    fabric) build_bench fabric tb_fabric "${fabric_sources[@]}" & ;;
+    iop) build_bench iop tb_iop "${iop_sources[@]}" & ;;
+  esac
+  build_pid[$1]=$!
+}
+
+# with FAIL_FAST a bench is built only when its cases come up, so nothing is left running
+await() {
+  [ -n "${build_pid[$1]:-}" ] || launch "$1"
+  if ! wait "${build_pid[$1]}"; then
+    tail -30 "$out/$1_build.log"
+    echo "FAIL $1 build"
+    exit 1
   fi
+}
+
+if [ -z "${FAIL_FAST:-}" ]; then
+  launch fabric
+  launch iop
+fi
+
+failed=0
+verdict() {
+  if [ "$1" -eq 0 ]; then
+    echo "PASS $2"
+  else
+    echo "FAIL $2 (see $3)"
+    failed=1
+    if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
+  fi
+}
+
+await fabric
+for entry in "${fabric_tests[@]}"; do
+  read -r name seed cycles <<< "$entry"
+  log="$out/${name}_${seed}.log"
+  rc=0
+  "$out/fabric_obj/tb_fabric" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +test="$name" +seed="$seed" +cycles="$cycles" > "$log" 2>&1 || rc=1
+  grep -q "^PASS $name seed $seed" "$log" || rc=1
+  verdict $rc "fabric $name seed $seed" "$log"
 done
 
-for entry in "${tests[@]}"; do
-  read -r name seed cycles <<<"$entry"
-  log="$out/${name}_${seed}.log"
-  if "$out/obj/tb_fabric" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" +cycles="$cycles" > "$log" 2>&1 &&
-    grep -q "^PASS $name seed $seed" "$log"; then
-    echo "PASS fabric $name seed $seed"
-  else
-    echo "FAIL fabric $name seed $seed (see $log)"
-    failed=1
-  fi
+await iop
+for entry in "${iop_tests[@]}"; do
+  read -r name seed <<< "$entry"
+  log="$out/iop_${name}_${seed}.log"
+  rc=0
+  "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +test="$name" +seed="$seed" > "$log" 2>&1 || rc=1
+  grep -q "^PASS iop $name seed $seed" "$log" || rc=1
+  verdict $rc "iop $name seed $seed" "$log"
 done
+
 exit $failed

@@ -10,7 +10,7 @@ cd "$root" || exit 1
 seed=11
 failures=0
 
-verilate=(verilator --binary -j 0 --assert --timing --x-assign unique --x-initial unique -Irtl/include)
+verilate=(verilator --binary -j 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique -Irtl/include)
 lib=(rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_rst_sync.v
   rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v rtl/lib/yl2_secded_poison.v
   rtl/lib/yl2_ram_sp.v rtl/lib/yl2_ram_1r1w.v)
@@ -23,6 +23,7 @@ report() {
   else
     echo "FAIL $1 (see $3)"
     failures=$((failures + 1))
+    if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
   fi
 }
 

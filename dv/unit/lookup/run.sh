@@ -32,6 +32,7 @@ for t in $tests; do
       echo "FAIL: $t seed $s"
       grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
       failed=$((failed + 1))
+      if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
     fi
   done
 done

@@ -12,7 +12,7 @@ sources=(dv/unit/mem/tb_mem.sv dv/unit/mem/axi_mem_slave.sv rtl/bank/yl2_mem.v
   dv/sva/yl2_mem_sva.sv dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv)
 
 # the testbench relies on SystemVerilog integer promotion
-verilate=(verilator --binary -j 0 --assert --timing --x-assign unique --x-initial unique
+verilate=(verilator --binary -j 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique
   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Irtl/include --top-module tb_mem)
 
 run() {
@@ -24,6 +24,7 @@ run() {
   if ! "${verilate[@]}" "$@" -Mdir "$dir/obj" -o tb "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "FAIL $name (see $dir/build.log)"
     failures=$((failures + 1))
+    if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
     return
   fi
   local seed
@@ -35,6 +36,7 @@ run() {
     else
       echo "FAIL $name seed $seed (see $dir/sim_$seed.log)"
       failures=$((failures + 1))
+      if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
     fi
   done
 }

@@ -8,7 +8,7 @@ cd "$root"
 tests="mix snoop_heavy credit_wait fill_storm one_set maintenance"
 seeds="1 2 3"
 
-verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
   rtl/bank/yl2_mshr.v rtl/bank/yl2_snoop.v \
@@ -30,6 +30,7 @@ for t in $tests; do
       echo "FAIL: $t seed $s"
       grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
       failed=$((failed + 1))
+      if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
     fi
   done
 done

@@ -12,7 +12,7 @@ tests="stride_pos1 stride_neg1 stride_pos3 stream_up stream_down random mixed st
 seeds="1 2 3"
 failures=0
 
-if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_pref -Mdir "$build/obj" -o tb_pref \
   dv/unit/pref/pref_model.sv rtl/fabric/yl2_pref.v dv/unit/pref/tb_pref.sv >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
@@ -31,6 +31,7 @@ for test in $tests; do
       echo "FAIL $test seed $seed (see $log)"
       grep -m 3 -E "^FAIL|%Error|Assertion failed" "$log"
       failures=$((failures + 1))
+      if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
     fi
   done
 done
