@@ -995,7 +995,7 @@ Tagpipe and mshr
    * - ``ms_free_count``
      - ms to tp
      - 6
-     - free miss entries, registered; the tagpipe subtracts its own allocation in flight
+     - free miss entries, registered, so the allocation of the lookup in T4 is already counted
    * - ``ms_maint_free``
      - ms to tp
      - 1

@@ -243,8 +243,7 @@ module yl2_tagpipe_dec #(
       !(t4_merge_valid && t4_merge_idx == t3_cam_idx) && !cam_retired;
 
   // resources
-  wire ahead_uses_entry = t4_alloc_valid && (t4_alloc_kind != KIND_MAINT);
-  wire entry_free = (ms_free_count > {5'd0, ahead_uses_entry});
+  wire entry_free = (ms_free_count != 6'd0);
 
   wire [1:0] class_id = cfg_class_of_src[2*source+:2];
   wire [WAYS-1:0] class_mask = cfg_way_mask[WAYS*class_id+:WAYS];
