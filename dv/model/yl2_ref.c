@@ -1134,6 +1134,9 @@ void yl2_ref_poison_beats(long long line, int beats) {
   }
 }
 
+// check_poison 0 compares values only, 1 values and poison, and 2 is for the memory copy of a
+// line clean in the L2: there a poisoned word may hold anything, because a fill or array error
+// poisons the L2 copy alone and a clean line is never written back
 void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int check_poison,
                    const char *where) {
   line_t *entry = find_line((uint64_t)line, 0);
@@ -1145,8 +1148,9 @@ void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int chec
     int count = current_values(&entry->words[word], bases);
     int match = 0;
     for (int i = 0; i < count; i++) {
-      if (check_poison ? word_equal(bases[i], seen[word])
-                       : (bases[i].poison || bases[i].value == seen[word].value))
+      if (check_poison == 2 ? bases[i].poison || word_equal(bases[i], seen[word])
+          : check_poison    ? word_equal(bases[i], seen[word])
+                            : (bases[i].poison || bases[i].value == seen[word].value))
         match = 1;
     }
     if (!match)

@@ -615,7 +615,7 @@ module tb_top;
         end
         if (!found || !dir[2]) begin
           memory_line(line, data, poison);
-          yl2_ref_final(longint'(line), data, int'(poison), 1, "memory");
+          yl2_ref_final(longint'(line), data, int'(poison), found ? 2 : 1, "memory");
         end
       end
     endfunction
