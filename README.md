@@ -45,7 +45,8 @@ protocol models `doc/protocol_model.rst` and the design review
 - RISC-V A-extension atomics at the L2.
 - I/O-coherent AXI4 slave (`yl2_iop`): INCR, WRAP and FIXED bursts, narrow and
   unaligned transfers, 8 read and 8 write transactions and 16 line requests of
-  each kind in flight, same-ID responses in order.
+  each kind in flight, same-ID responses in order, reads and writes of
+  different IDs answered in any order.
 - Per-core stride and stream prefetcher (`yl2_pref`) issuing into the L2 at the
   lowest priority, throttled by each bank's miss-entry occupancy.
 - APB registers (`yl2_csr`): identification, class map and way masks,
@@ -66,28 +67,36 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make model` | the Murphi models with rumur (not in CI) |
 | `make synth` | full-design synthesis for ASAP7 and timing at 2,353 ps (not in CI, see below) |
 
-The test command is `make lint test elab mutants MUTANT_JOBS=4`, which
-`.ci/run` runs. It needs Verilator 5.052, slang, Yosys with `read_slang`,
-Icarus Verilog and a C compiler. The top-level suite builds four
-configurations (the default build and the build with all four options left
-out, each at 512 and at 32 sets) once each, about 900 CPU-seconds of
-compilation per configuration.
+`.ci/run` installs the packages it needs and runs `make lint` first. It then
+runs `make test-top` (the top-level half of `make test`) beside `make elab`
+and beside `make test-unit` followed by `make mutants`, the last three at a
+lower priority. It needs Verilator 5.052, slang, Yosys with `read_slang`,
+Icarus Verilog, ccache and a C compiler. Every Verilator C++ compile goes
+through ccache, whose cache is kept in `build/ccache`. A mutant row stops at
+its first failing case (`FAIL_FAST=1` for the unit scripts), and a unit
+testbench that passed in `make test` on the same commit is not run again as
+the baseline. The top-level suite builds four configurations (the default
+build and the build with all four options left out, each at 512 and at 32
+sets) once each, 611 to 662 CPU-seconds per configuration in the last CI run.
+The code that runs every cycle is compiled at `-O1` and the code that runs
+once at `-O0`. The tests and the L1 model are static class methods, so
+Verilator compiles each of them once instead of inlining it at every call.
 
 ## Measured results
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.5 bytes per cycle | `make test`, `perf_hit_bandwidth` |
-| unloaded read hit, request accepted to first grant beat | 14 cycles | 10 cycles | `make test`, `perf_hit_latency` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.6 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
 | streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 54.0% to 54.5%, writebacks 53% of reads | `make test`, `perf_stream` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,596 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
-| I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
-| demand misses of 512 loads at a stride of two lines from one core | fewer with the prefetcher on | 512 off, 48 on | `make test`, `pref_stride` |
-| `.ci/run` on a fresh clone, eight cores | 10 minutes | 41 and 49 minutes in two runs (lint, test, elab, mutants) | `.ci/run` |
+| I/O bursts of 4 KiB hitting in the L2 | none stated | 31.6 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
+| demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
+| `.ci/run` on a fresh clone, eight cores | 10 minutes | 19 minutes 28 seconds, 7,919 CPU-seconds (lint 101, top-level tests 3,663, unit tests 1,388, elab 412, mutants 2,355) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states) | `make model` |
-| `.ci/run` on a fresh clone, two cores | 45 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
-| worst negative slack at 2,353 ps, slow corner, no placement | 0 | -34,784 ps (unbuffered fanout, see below) | `make synth` |
-| cells and area of the full design | none stated | 2,236,921 cells, 844 macros, 1,332,420 square micrometres | `make synth` |
+| `.ci/run` on a fresh clone, two cores | 45 minutes | not measured as a whole; about 66 minutes from the CPU-seconds of the eight-core run | `.ci/run` under `taskset -c 0,1` |
+| worst negative slack at 2,353 ps, slow corner, buffered, no placement | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
+| cells and area of the full design, buffered | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
 
 In `perf_stream` a miss lives 72 cycles from allocation to retirement (AR two
 cycles after allocation, first R beat 62.6 cycles after AR, retirement 6.3
@@ -102,52 +111,78 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, 5 of 88):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 88):
 
 - `perf_stream`: the streaming target is missed after the second design
   attempt. The best figure is 54.0% to 54.5% R busy per bank with half the
-  victims dirty. Misses with dirty victims park for a free writeback entry,
-  and a parked miss holds its core's request slot, so the cores stall behind
-  it. Separating the AXI write IDs from the writeback entries, or more
-  entries, is the next step; neither is built.
-- `csr_err_log`: after four data errors in one cycle the log is cleared, and
-  the bank's lost-event flag for the errors it could not hold reaches the log
-  only after the clear, so the next logged error carries the overflow bit.
-  The overflow should have been set before the clear.
-- `same_set_same_cycle`, `victim_line_behind` (skew 0) and `lost_wake_sweep`:
-  these directed tests of the protocol model counterexamples do not yet reach
-  the timing they need (two requests entering a bank in one cycle, 32 reads
-  outstanding in one bank), so they fail before checking the design.
+  victims dirty (53.5% to 54.5% over the last runs). Misses with dirty
+  victims park for a free writeback entry, and a parked miss holds its
+  core's request slot, so the cores stall behind it. Separating the AXI
+  write IDs from the writeback entries, or more entries, is the next step;
+  neither is built.
 
 Targets and features not yet met:
 
 - Streaming misses: 54% against 85% (above).
 - `make synth` completed once, on an earlier version of the RTL without the
-  latest tag pipeline, miss entry, error log and I/O port changes. Yosys took
-  2 hours 33 minutes at a 4.9 GB peak. The netlist has 2,236,921 cells and 844
-  macros in 1,332,420 square micrometres. Timed at the slow corner at 2,353 ps
-  with ideal clocks and no placement, the worst negative slack is -34,784 ps
-  (reg2reg, 55,884 failing endpoints; reg2ram -34,468 ps, 17,300 failing;
-  in2out -173 ps, 8 failing; every other group met). The worst paths start
-  at `evict_beat` in `yl2_tagpipe_inq`, a flop that drives about 517 loads
-  through one unbuffered inverter, so most of the figure is unbuffered fanout
-  that a buffering step before timing would remove. That step is not part of
-  `make synth` yet, so the true failing paths are not known. The in2out paths
-  run from one core's request inputs through the crossbar's request lane to
-  another core's `core_req_ready`, a combinational path between ports that a
-  register in the core port would cut. No path has been fixed yet, and `make pnr` does not
-  exist.
-- The mutant rows of the top level, `yl2_iop` and `yl2_csr` (m37 to m40, m43,
-  m44) name top-level tests and run only under `make mutants-top`, which has
-  not been run. m37's line is live only with `PREF_EN = 0` while its test
-  uses the default build, so it will survive. Open survivors are listed in
-  `dv/mutants/open.txt` (m02, m06, m16, m36). The rows moved from the deleted
+  latest tag pipeline, miss entry, error log and I/O port changes, and
+  without the request buffers below. Yosys took 2 hours 33 minutes at a
+  4.9 GB peak. The netlist was then buffered and timed again. Timed at the
+  slow corner at 2,353 ps with ideal clocks and no placement, the worst
+  negative slack is -1,736 ps.
+
+  | path group | worst slack (ps) | failing endpoints |
+  |---|---|---|
+  | reg2reg | -1,736 | 37,860 |
+  | reg2ram | -943 | 2,176 |
+  | in2out | -392 | 8 |
+  | reg2out | -133 | 1 |
+  | in2reg, in2ram, ram2reg, ram2ram | 35 or more | 0 |
+
+  The worst paths run in one cycle from the write queue read pointer of
+  `yl2_tagpipe` through the state bypass, the replacement choice and the
+  miss entry match of T2 into `t3_cam_mergeable` and the merge counters of
+  `yl2_mshr`, about 4,100 ps. The worst reg2ram path runs from `yl2_mshr`
+  through `yl2_snoop` and the input queue pick to the directory tag RAM
+  address. Neither has been pipelined yet. The in2out and reg2out paths ended
+  at `core_req_ready` after passing the crossbar's request arbitration. Each
+  core's request channel now enters through a two-entry buffer in `yl2_top`,
+  so `core_req_ready` comes from a flop, but no synthesis run has timed it
+  yet. The snoop response channel's ready still depends on other cores'
+  valids through the crossbar and met timing. `make pnr` does not exist.
+- `make synth` takes about three hours: Yosys 2.5 hours (slang makes one
+  module per instance, so each bank is mapped four times), OpenROAD buffering
+  36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB.
+  `SYNTH_RETIME=1` repeats only the buffering and timing on an existing run
+  folder. The buffering step removes the abc buffers and runs OpenROAD's
+  `repair_design -pre_placement` with a fanout limit of 16 and the library's
+  slew and capacitance limits (the figures above were buffered without the
+  removal). Nothing is placed, so it builds the buffer trees of high-fanout
+  nets with zero wire length. It models no wire load, no distance between
+  units and no gate sizing for setup, and hold is not checked at the fast
+  corner.
+- The mutant rows of the top level and `yl2_csr` (m37, m38, m43, m44) name
+  top-level tests and run only under `make mutants-top`. In its one run, m43
+  was killed, m37 and m38 survived, and the build of m44 failed because the
+  disk had filled. Run again alone, m44 was killed. m38 cuts the I/O port off
+  the crossbar while its test, `random_small`, sends no I/O traffic. It now
+  names `io_random_small`, which kills it. m37's line is live only with
+  `PREF_EN = 0`, and it also survived `random` with all four options left
+  out, so it is listed as an open survivor. The `yl2_iop` rows m39 and m40
+  now name the fabric unit testbench, run in `make mutants` and are killed
+  there. m39's line had moved into `yl2_iop_table` and is back in
+  `yl2_iop_wr`, where `s_axi_awready` is driven again. Open survivors are
+  listed in `dv/mutants/open.txt` (m02, m06, m16, m36, m37). The rows moved from the deleted
   smoke bench to the miss bench are all killed there. eqy found m06 not equivalent;
   for m16 it proved every partition it reached and timed out on one; for m02
   it did not finish.
-- `.ci/run` is above its ten-minute aim on eight cores, and its time on two
-  cores was not measured. At about 900 CPU-seconds per top-level
-  configuration, two cores need about half an hour for the four builds alone.
+- `.ci/run` misses both of its aims after the second attempt to shorten it:
+  19 minutes 28 seconds on eight cores against ten, and about 7,900
+  CPU-seconds in all, so about 66 minutes on two cores against 45. The four top-level builds take
+  about 2,550 CPU-seconds, the mutants about 2,350 and the unit testbenches
+  about 1,400. The rest of the generated C++ is mostly RTL. The bank index is
+  a parameter, so `yl2_bank` and `yl2_tagpipe` are generated once per bank,
+  and the eight core ports and prefetchers are inlined into `yl2_top`.
 - The coverage and formal targets do not exist.
 
 Weaknesses found and not yet fixed:
@@ -163,13 +198,16 @@ Weaknesses found and not yet fixed:
 - The completion write bound of 25 cycles and the retirement bound are hand
   counts, asserted in simulation but not proved. A fill can wait for a fill
   buffer credit, so the retirement bound excludes that wait.
-- A lost error event carries no address, and one that occurred shortly
-  before a clear of the log can set the overflow bit after the clear
-  (`csr_err_log`).
-- The I/O port returns R in acceptance order for all IDs, so a slow read
-  holds back later reads of other IDs. B of different IDs is returned in any
-  order. Answered writes leave the transaction ring in order, so `awready` can
-  be low with fewer than eight writes unanswered.
+- An error that finds its bank's hold register full sets only the overflow
+  bit, with no address. An error still held in the bank when the log is
+  cleared is logged after the clear.
+- The I/O port frees its transaction table in order, so `arready` and
+  `awready` can be low with fewer than eight transactions open. Two reads of
+  one ID leave a one-cycle gap on R, and a read starts on R only once both
+  beats of its first line are in. The read side's wait for the next run's
+  slot link is never reached by any test.
+- The checker of live state words keeps its own copy of the tag valid bits,
+  which does not follow tag bits flipped through the test back door.
 - No test shows a prefetch being withdrawn for a demand request at the core
   port; the crossbar checker allows it only for prefetches.
 - In `pref_throttle` the throttle is checked through the prefetch issued and
