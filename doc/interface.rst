@@ -74,8 +74,9 @@ Every channel is a valid/ready channel. A transfer happens in a cycle in which
 both valid and ready are high. Valid must not wait for ready and, once
 asserted, stays asserted with stable fields until the transfer. Ready may
 depend on valid and on the fields, except on the request channel, whose ready
-is a register output that depends on no input of the same cycle. A message with data is two consecutive beats (beat 0, then
-beat 1, ``last`` on beat 1) unless stated otherwise. Its header fields are
+is a register output that depends on no input of the same cycle. A message
+with data is two consecutive beats (beat 0, then beat 1, ``last`` on beat 1)
+unless stated otherwise. Its header fields are
 repeated unchanged on both beats. A message without data is one beat with
 ``last`` high.
 

@@ -86,15 +86,15 @@ Verilator compiles each of them once instead of inlining it at every call.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.6 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.8 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
 | streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 54.0% to 54.5%, writebacks 53% of reads | `make test`, `perf_stream` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,596 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.6 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
-| `.ci/run` on a fresh clone, eight cores | 10 minutes | 19 minutes 28 seconds, 7,919 CPU-seconds (lint 101, top-level tests 3,663, unit tests 1,388, elab 412, mutants 2,355) | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 10 minutes | 19 minutes 28 seconds and 20 minutes 34 seconds in two runs, about 7,900 CPU-seconds (lint 105, top-level tests 3,666, unit tests 1,408, elab 420, mutants 2,352) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states) | `make model` |
-| `.ci/run` on a fresh clone, two cores | 45 minutes | not measured as a whole; about 66 minutes from the CPU-seconds of the eight-core run | `.ci/run` under `taskset -c 0,1` |
+| `.ci/run` on a fresh clone, two cores | 45 minutes | 59 minutes 18 seconds (top-level tests 44 minutes, unit tests and mutants 59 minutes, elab 38 minutes, side by side) | `.ci/run` under `taskset -c 0,1` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
 
@@ -177,8 +177,8 @@ Targets and features not yet met:
   for m16 it proved every partition it reached and timed out on one; for m02
   it did not finish.
 - `.ci/run` misses both of its aims after the second attempt to shorten it:
-  19 minutes 28 seconds on eight cores against ten, and about 7,900
-  CPU-seconds in all, so about 66 minutes on two cores against 45. The four top-level builds take
+  19 minutes 28 seconds at best on eight cores against ten, and 59 minutes 18
+  seconds on two cores against 45, with about 7,900 CPU-seconds in all. The four top-level builds take
   about 2,550 CPU-seconds, the mutants about 2,350 and the unit testbenches
   about 1,400. The rest of the generated C++ is mostly RTL. The bank index is
   a parameter, so `yl2_bank` and `yl2_tagpipe` are generated once per bank,
