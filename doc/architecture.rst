@@ -392,35 +392,58 @@ Miss entries
 ------------
 
 Each bank has 32 entries for misses and hit transactions and one maintenance
-entry. No two entries hold one line, counting victim lines. Memory reads use
-the entry index as the AXI ID. A miss without a back-invalidation loads its
-read into the request register from the allocation itself, and ``yl2_mem``
-passes a read through its empty read queue, so the AR handshake can come two
-cycles after T3. Fill beats are written to the data array (for
-allocating misses) and forwarded to the grant lane in the same cycle when the
-entry holds a grant credit. An allocating miss tries to take the credit when
-its first fill beat arrives. Without one, the grant is read from the array
-once a credit is free. An entry retires when its grant has been issued and its
-completion write has reached the array, and it then wakes the requests parked
-on it.
+entry. No two entries hold one line, counting victim lines and the lines of
+completions still waiting in the write queue. Memory reads use the entry index
+as the AXI ID. A miss without a back-invalidation loads its read into the
+request register from the allocation itself, and ``yl2_mem`` passes a read
+through its empty read queue, so the AR handshake can come two cycles after
+T3. Fill beats are written to the data array (for allocating misses) and
+forwarded to the grant lane in the same cycle when the entry holds a grant
+credit. An allocating miss tries to take the credit when its first fill beat
+arrives. Without one, the grant is read from the array once a credit is free.
 
-The completion of an allocating miss is chosen in the cycle in which its last
-fill beat goes to ``yl2_data`` and is offered to the write queue in the next,
-because the completion word does not depend on the data. In an unloaded bank
-the completion write is in the array four cycles after the last R beat, and
-the entry retires in the cycle after that.
+An entry is released, and can be allocated again, in the cycle in which its
+completion enters the write queue, provided its grant has been issued and its
+snoops, memory read and writeback release are done. An entry that is not yet
+finished at that point is released once it is, after its completion write has
+reached the array. The line of a released entry stays protected until its
+completion write is in the array. The mshr keeps a completion shadow of four
+places that mirrors the write queue, with the line, victim line, set and way of
+every queued completion. The CAM and ``ms_set_ways_t2`` answer from the shadow
+as from an entry, with the entry index and never mergeable, so a request to the
+line parks on that index. When the queue writes a completion to the array, its
+shadow place is dropped and ``ms_retire_valid`` pulses with the entry index and
+set, which wakes the requests parked on the entry or its set. The index may by
+then belong to a new miss, and a request parked on the new miss is replayed
+once without cause. An entry that was not released early pulses
+``ms_retire_valid`` in the cycle in which it is released.
 
-Retirement bound: once the memory has returned the last beat of a fill, an
-entry retires within 24 cycles, not counting the cycles in which it waits for
-a fill buffer credit, a grant credit, the data array or the dataless grant
-lane, space in the completion write queue, or its completion in the queue.
-The queue wait is at most 25 cycles and is asserted by the mshr checker, and
-the 24 cycles are checked by the miss entry testbench.
+The completion of an allocating miss is loaded into the completion register in
+the cycle in which its last fill beat leaves ``yl2_mem``, because the completion
+word does not depend on the data. In the next cycle the beat goes to
+``yl2_data``, the completion is offered to the write queue and the entry is
+released. A completion is not chosen in a cycle in which a read adopts the
+entry, so that it carries the adopted requester. A read that looks up the line
+after the last beat has left ``yl2_mem`` no longer merges and parks instead.
+
+Retirement bound: an allocating miss whose grant goes out with its fill is
+released two cycles after the last R beat of its fill when the beat passes
+straight through ``yl2_mem``. The bound excludes the cycles in which the beat
+waits in the fill store for a fill buffer credit, and those in which the
+completion register is held by a full write queue or by another entry's
+completion. Its line leaves the CAM when the completion write is in the array,
+at most 25 cycles after entering the queue. Any other entry is released within
+24 cycles of the last beat of its fill or of its last snoop response, not
+counting the cycles in which it waits for a grant credit, the data array, the
+dataless grant lane, the write queue or its completion in the queue. The
+mshr checker asserts the two-cycle release and the 25-cycle queue wait, and the
+miss entry testbench checks the 24 cycles.
 
 The maintenance entry is allocated with ``tp_alloc_gnt_state_t3`` S for a
 clean, which keeps the tag and applies the snoop responses to the directory
 word it was given, or I for every other use, whose completion invalidates the
-way.
+way. It is never released early, so ``bk_mnt_done`` still follows its
+completion write.
 
 A line whose state is uncorrectable while its tag is intact takes the
 maintenance entry at the lookup that finds it. Every core is sent
@@ -435,20 +458,32 @@ Memory port
 ``yl2_mem`` drives the bank's AXI4 master. Reads carry the miss entry index as
 their ID, so at most 32 are outstanding, and R beats are always accepted. A
 beat is poisoned when its response is SLVERR or DECERR or ``ruser`` is set.
-The writeback buffer has 16 entries, each holding one victim line and its AXI
-write ID (the entry index). An entry is reserved at T3 and receives the array
-copy of the line from ``yl2_data`` and, for an L1-held victim, the copy from
-the back-invalidation, which replaces the array copy whichever arrives first.
-The write is issued when the entry holds its data and, for an entry that
-waits for a release, after ``ms_wb_release_valid``. An entry that receives no
-data is freed at its release without a write. An entry is freed when its B
-response arrives, and a B error is reported on ``mm_err_*``. At most one
-entry is freed per cycle, and ``mm_wb_freed_idx`` names it, so the bank can
-tell when the B response of a given writeback has arrived.
+
+The writeback buffer holds victim lines in 32 line entries and issues them
+through 16 AXI write slots. A line entry is reserved at T3 and receives the
+array copy of the line from ``yl2_data`` and, for an L1-held victim, the copy
+from the back-invalidation, which replaces the array copy whichever arrives
+first. An entry is ready to write when it holds its data and, for an entry that
+waits for a release, after ``ms_wb_release_valid``. A ready entry takes the
+lowest free write slot, whose index is the AWID, and its two W beats follow
+the AW in issue order. Entries wait for a slot in round-robin order. The entry
+and its slot are freed together when the B response of the slot arrives, so
+at most 16 writes are outstanding. An entry that receives no data is freed at
+its release without a write and takes no slot. A B error frees the entry like
+any other B and is reported on ``mm_err_*``. At most one entry is freed per
+cycle, and ``mm_wb_freed_idx`` names it, so the bank can tell when the B
+response of a given writeback has arrived.
+
+The line data is kept in two RAMs of 64 beats behind ``yl2_ram_1r1w``, one for
+the array copies and one for the snoop copies, which map to fakeregfile_128x64
+tiles under ``YL2_SYNTH``. The line addresses and entry flags are flops.
 
 A read of a line held in the buffer is served from the youngest entry of that
 line whose B has not returned, once that entry's data is complete, and never
-goes to memory. A second write of a line waits for the B of the first.
+goes to memory. This holds while the entry waits for a slot, while its W beats
+are sent and after its last W beat until its B. A read of a line whose B
+arrives in the same cycle goes to memory, after the write has completed. A
+second write of a line waits for the B of the first.
 
 Fill beats go to the miss entries only while ``yl2_data`` has a fill line
 buffer for them. ``yl2_mem`` holds one credit for each of the
@@ -972,8 +1007,9 @@ Tagpipe and mshr
    * - ``ms_cam_hit_t2``, ``ms_cam_idx_t2``
      - ms to tp
      - 1, 6
-     - an active entry holds the line (new line or victim line); combinational
-       over registered entries, which include every allocation up to the previous cycle
+     - an active entry, or the queued completion of a released entry, holds
+       the line (new line or victim line); combinational over registered
+       entries, which include every allocation up to the previous cycle
    * - ``ms_cam_victim_t2``
      - ms to tp
      - 1
@@ -991,7 +1027,8 @@ Tagpipe and mshr
    * - ``ms_set_ways_t2``
      - ms to tp
      - 16
-     - ways of ``tp_cam_set_t2`` reserved by active entries
+     - ways of ``tp_cam_set_t2`` reserved by active entries and by the queued
+       completions of released entries
    * - ``ms_free_count``
      - ms to tp
      - 6
@@ -1040,7 +1077,7 @@ Tagpipe and mshr
      - the way holds a valid victim, its line and directory word
    * - ``tp_alloc_wb_t3``, ``tp_alloc_wb_idx_t3``
      - tp to ms
-     - 1, 4
+     - 1, 5
      - a writeback entry was reserved for the victim
    * - ``ms_alloc_idx``
      - ms to tp
@@ -1059,11 +1096,15 @@ Tagpipe and mshr
    * - ``ms_retire_valid``, ``ms_retire_idx``, ``ms_retire_set``
      - ms to tp
      - 1, 6, SW
-     - an entry retired (pulse); the CAM no longer shows it from the next cycle
+     - the line of an entry leaves the CAM from the next cycle (pulse, wake
+       event): the completion of a released entry is in the array, or an
+       entry that was not released with its completion retires. The index
+       may already belong to a new miss
    * - ``ms_cmp_valid``, ``tp_cmp_ready``
      - handshake
      - 1, 1
-     - completion write into the write queue
+     - completion write into the write queue; the entry is released in the
+       same cycle when nothing else is left
    * - ``ms_cmp_idx``, ``ms_cmp_set``, ``ms_cmp_way``
      - ms to tp
      - 6, SW, 4
@@ -1143,7 +1184,7 @@ Tagpipe, data and mem
      - grant header for a read or atomic
    * - ``tp_dreq_wb_idx_t4``
      - tp to dt
-     - 4
+     - 5
      - writeback entry of a victim read
    * - ``tp_dreq_amo_op_t4``, ``tp_dreq_amo_size_t4``, ``tp_dreq_amo_offset_t4``
      - tp to dt
@@ -1164,8 +1205,8 @@ Tagpipe, data and mem
        lookup
    * - ``mm_wb_avail``, ``mm_wb_free_idx``
      - mm to tp
-     - 1, 4
-     - a writeback entry is free, and the lowest free one
+     - 1, 5
+     - a writeback line entry is free, and the lowest free one
    * - ``tp_wb_alloc_t3``, ``tp_wb_line_t3``
      - tp to mm
      - 1, 42
@@ -1175,10 +1216,10 @@ Tagpipe, data and mem
      - 1, 1
      - the entry will receive the array copy (dirty in the L2), and it must
        wait for a release because an L1 may hold newer data
-   * - ``mm_wb_freed``
+   * - ``mm_wb_freed``, ``mm_wb_freed_idx``
      - mm to tp
-     - 1
-     - a writeback entry became free (pulse, wake event)
+     - 1, 5
+     - a writeback line entry became free (pulse, wake event), and which
 
 Mshr, snoop, data and mem
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1201,7 +1242,7 @@ Mshr, snoop, data and mem
        covers error responses and ``ruser``
    * - ``ms_wb_release_valid``, ``ms_wb_release_idx``
      - ms to mm
-     - 1, 4
+     - 1, 5
      - back-invalidation done for an entry reserved with
        ``tp_wb_wait_t3``: write it to memory if it holds data from the array
        or a snoop, otherwise free it. Other entries are never released,
@@ -1233,11 +1274,11 @@ Mshr, snoop, data and mem
        the matching credit and sends a snoop that can return data only with one
    * - ``dt_wb_valid``, ``dt_wb_idx``, ``dt_wb_beat``, ``dt_wb_data``, ``dt_wb_poison``
      - dt to mm
-     - 1, 4, 1, 256, 1
+     - 1, 5, 1, 256, 1
      - array copy of a victim beat
    * - ``sn_wb_valid``, ``sn_wb_idx``, ``sn_wb_beat``, ``sn_wb_data``, ``sn_wb_poison``
      - sn to mm
-     - 1, 4, 1, 256, 1
+     - 1, 5, 1, 256, 1
      - L1 copy of a victim beat from a back-invalidation; it replaces the array
        copy
    * - ``dt_gntd_valid``, ``dt_gntd_hdr``, ``dt_gntd_data``, ``dt_gntd_poison``, ``dt_gntd_last``
@@ -1300,8 +1341,7 @@ Budgets
        0.85 lookups per cycle are needed per bank
    * - streaming misses
      - R busy 85% of cycles per bank
-     - 0.425 misses per cycle need 0.85 lookups with the L1 evictions, and an
-       entry must retire within 75 cycles of allocation (32 entries)
+     - see the resource table below
    * - hit latency
      - 14 cycles
      - request buffer 1, cport 1, crossbar 1, input queue 1, T0 to T4 5,
@@ -1309,3 +1349,79 @@ Budgets
    * - clock
      - 2,353 ps
      - no stage holds more than one add-sized operation after a RAM read
+
+At the streaming target a bank fills 0.425 lines per cycle, and about half of
+the victims are dirty, so it writes back about 0.21 lines per cycle. In the
+streaming test every fill also brings an L1 eviction, because the L1 models
+hold 48 lines. The table gives the demand of every shared resource of a bank
+at that rate and its capacity. The measured column was taken in
+``perf_stream`` with the 16-entry writeback buffer and retirement after the
+completion write, at 0.27 fills per cycle (54% R busy, 8,000 cycles, bank 0 to
+bank 3), and is given per fill where the demand scales with the fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - demand at 0.425 fills per cycle
+     - capacity
+     - measured at 0.27 fills per cycle
+   * - T0 lookups
+     - 0.425 misses, 0.425 L1 evictions and a few prefetches, 0.88 per
+       cycle before replays, so replays of parked requests must stay under
+       0.1 per cycle
+     - 1 per cycle
+     - 0.84 to 0.90 per cycle, of which about 0.3 were replays of misses
+       parked for a writeback entry
+   * - tag and state array writes (one port, T4 first)
+     - 0.425 completions and 0.425 eviction writes of the sharer vector. A
+       miss writes its row at T4 only when it ages the set, which a stream
+       does at most once in 16 misses of a set (0.03 per cycle), because a
+       write that changes nothing is dropped. Total 0.88 per cycle
+     - 1 per cycle
+     - 2.0 per fill (0.54 per cycle), no aging write in the window
+   * - completion write queue
+     - 0.425 completions per cycle, written in cycles without a T4 write
+       (0.55 per cycle free)
+     - 4 places, one write per free cycle
+     - full in 67 to 136 of 8,000 cycles
+   * - data sub-bank beats
+     - fill writes 0.85, dirty victim reads 0.42, no hit reads (fills are
+       forwarded), 1.27 beats per cycle over four sub-banks
+     - 4 beats per cycle, one per sub-bank
+     -
+   * - grant-with-data lane
+     - 0.85 beats per cycle (every fill forwarded)
+     - 1 beat per cycle
+     -
+   * - AR and W channels
+     - AR 0.425 per cycle, W 0.42 beats per cycle
+     - 1 per cycle each
+     -
+   * - miss entries
+     - allocation to release 67 cycles (AR 2, first R 62, second beat 1,
+       release 2), 28.5 in use on average
+     - 32
+     - 19.0 to 19.2 on average, 32 peak, 71 cycles to retirement
+   * - writeback line entries
+     - reservation to B about 70 cycles, 15 in use on average
+     - 32
+     - 9.8 on average, 16 peak, about 1,550 misses per bank parked for one
+   * - AXI write slots
+     - AW to B about 62 cycles, 13 in use on average. A line that finds no
+       slot waits in its line entry, so the miss does not park
+     - 16
+     -
+   * - fill line buffers of ``yl2_data``
+     - about three cycles per line, 1.3 in use on average
+     - 4
+     -
+   * - request slots and core lanes
+     - a parked request keeps its slot, and a core whose head request is for
+       a bank without a free slot holds its lane for every bank. Parks must be
+       rare, so that a lane is held in under 2% of core cycles
+     - 4 request slots per source and bank
+     - a core lane held in 5.5% to 24.9% of core cycles
+
+The bank performance monitor (``yl2_bank_perf``) prints each of these figures
+at the end of ``perf_stream``.
