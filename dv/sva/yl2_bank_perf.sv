@@ -1,7 +1,15 @@
+// lane counters shared by the core port monitors and the bank monitors
+package yl2_perf_pkg;
+  bit lane_window[4];
+  longint unsigned lane_held[4];
+  longint unsigned lane_cycles[4];
+endpackage
+
 module yl2_bank_perf #(
     parameter int BANK = 0,
     parameter int ENTRIES = 32,
-    parameter int WB_ENTRIES = 16,
+    parameter int WB_ENTRIES = 32,
+    parameter int WR_SLOTS = 16,
     parameter int SLOTS = 52
 ) (
     input logic clk,
@@ -23,6 +31,7 @@ module yl2_bank_perf #(
     input logic retire_valid,
     input logic [5:0] retire_idx,
     input logic [WB_ENTRIES-1:0] wb_valid,
+    input logic [WR_SLOTS-1:0] slot_valid,
     input logic t3_done_valid,
     input logic t3_alloc_valid,
     input logic t3_merge_valid,
@@ -35,7 +44,14 @@ module yl2_bank_perf #(
     input logic [SLOTS-1:0] slot_occupied,
     input logic [SLOTS-1:0] slot_arrived,
     input logic [SLOTS-1:0] slot_credit_ok,
-    input logic [1:0] slot_phase[0:SLOTS-1]
+    input logic [1:0] slot_phase[0:SLOTS-1],
+    input logic [ENTRIES-1:0] entry_active,
+    input logic pick_evict,
+    input logic [3:0] pick_opcode,
+    input logic state_write,
+    input logic t4_write,
+    input logic t3_row_write,
+    input logic t3_age_write
 );
 
   localparam logic [1:0] ACT_PARK = 2'd1;
@@ -81,6 +97,17 @@ module yl2_bank_perf #(
   longint unsigned block_cycles[BLOCKS];
   longint unsigned wb_sum;
   int wb_peak;
+  longint unsigned slot_sum;
+  int slot_peak;
+  logic [ENTRIES-1:0] active_q;
+  longint unsigned entry_sum;
+  int entry_peak;
+  longint unsigned lookups;
+  longint unsigned lookups_evict;
+  longint unsigned lookups_prefetch;
+  longint unsigned state_writes;
+  longint unsigned t4_writes;
+  longint unsigned age_writes;
   longint unsigned merges;
   longint unsigned adoptions;
   logic [ENTRIES-1:0] gnt_done_q;
@@ -110,6 +137,19 @@ module yl2_bank_perf #(
     cycle = 0;
     wb_sum = 0;
     wb_peak = 0;
+    slot_sum = 0;
+    slot_peak = 0;
+    entry_sum = 0;
+    entry_peak = 0;
+    lookups = 0;
+    lookups_evict = 0;
+    lookups_prefetch = 0;
+    state_writes = 0;
+    t4_writes = 0;
+    age_writes = 0;
+    yl2_perf_pkg::lane_held[BANK] = 0;
+    yl2_perf_pkg::lane_cycles[BANK] = 0;
+    yl2_perf_pkg::lane_window[BANK] = 1'b1;
     merges = 0;
     adoptions = 0;
     for (int p = 0; p < PHASES; p++) begin
@@ -122,6 +162,7 @@ module yl2_bank_perf #(
 
   function automatic void stop();
     enabled = 1'b0;
+    yl2_perf_pkg::lane_window[BANK] = 1'b0;
   endfunction
 
   function automatic real mean(phase_e phase);
@@ -132,21 +173,36 @@ module yl2_bank_perf #(
     return cycle == 0 ? 0.0 : real'(wb_sum) / real'(cycle);
   endfunction
 
+  function automatic real per_cycle(longint unsigned count);
+    return cycle == 0 ? 0.0 : real'(count) / real'(cycle);
+  endfunction
+
   function automatic void report();
-    $display("PERF bank %0d phases over %0d cycles: allocation to AR %0.1f, AR to first R %0.1f, last R to grant %0.1f, to completion write %0.1f, to retirement %0.1f, allocation to retirement %0.1f (%0d fills)",
+    $display("PERF bank %0d phases over %0d cycles: allocation to AR %0.1f, AR to first R %0.1f, last R to grant %0.1f, to completion write %0.1f, to release %0.1f, allocation to release %0.1f (%0d fills)",
              BANK, cycle, mean(PH_ALLOC_AR), mean(PH_AR_R), mean(PH_R_GNT), mean(PH_R_CMP),
              mean(PH_R_RETIRE), mean(PH_ALLOC_RETIRE), phase_count[PH_R_RETIRE]);
-    $display("PERF bank %0d writeback entries in use: %0.2f average, %0d peak; %0d reads adopted by prefetch entries, %0d merged",
-             BANK, wb_average(), wb_peak, adoptions, merges);
+    $display("PERF bank %0d writeback line entries in use: %0.2f average, %0d peak; AXI write slots in use: %0.2f average, %0d peak; %0d reads adopted by prefetch entries, %0d merged",
+             BANK, wb_average(), wb_peak, per_cycle(slot_sum), slot_peak, adoptions, merges);
     $display("PERF bank %0d misses parked for no entry %0d, no writeback entry %0d, set conflict %0d; cycles T0 idle for a grant credit %0d, for a snoop block %0d, write queue full %0d",
              BANK, block_cycles[BL_ENTRY], block_cycles[BL_WB], block_cycles[BL_SET],
              block_cycles[BL_CREDIT], block_cycles[BL_SNOOP], block_cycles[BL_WQ]);
+    $display("PERF bank %0d miss entries in use: %0.2f average, %0d peak",
+             BANK, per_cycle(entry_sum), entry_peak);
+    $display("PERF bank %0d lookups per cycle %0.3f (evictions %0.3f, prefetches %0.3f); state array writes per cycle %0.3f (T4 %0.3f, of them with aging %0.3f, completions %0.3f)",
+             BANK, per_cycle(lookups), per_cycle(lookups_evict), per_cycle(lookups_prefetch),
+             per_cycle(state_writes), per_cycle(t4_writes), per_cycle(age_writes),
+             per_cycle(state_writes - t4_writes));
+    $display("PERF bank %0d core lanes held without credit: %0.2f%% of core cycles (%0d of %0d)",
+             BANK, yl2_perf_pkg::lane_cycles[BANK] == 0 ? 0.0 :
+             100.0 * real'(yl2_perf_pkg::lane_held[BANK]) / real'(yl2_perf_pkg::lane_cycles[BANK]),
+             yl2_perf_pkg::lane_held[BANK], yl2_perf_pkg::lane_cycles[BANK]);
   endfunction
 
   // entry events
   always @(posedge clk) begin
     if (!rst_n || !init_done) begin
       gnt_done_q = '0;
+      active_q = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         seen_alloc[e] = 1'b0;
         seen_ar[e] = 1'b0;
@@ -189,17 +245,20 @@ module yl2_bank_perf #(
         phase_count[PH_R_CMP]++;
         seen_cmp[cmp_entry] = 1'b1;
       end
-      if (retire_valid && !retire_idx[5] && seen_last[retire_entry]) begin
-        phase_sum[PH_R_RETIRE] += cycle - t_last[retire_entry];
-        phase_count[PH_R_RETIRE]++;
-        phase_sum[PH_ALLOC_RETIRE] += cycle - t_alloc[retire_entry];
-        phase_count[PH_ALLOC_RETIRE]++;
-      end
-      if (retire_valid && !retire_idx[5]) begin
-        seen_alloc[retire_entry] = 1'b0;
-        seen_ar[retire_entry] = 1'b0;
-        seen_first[retire_entry] = 1'b0;
-        seen_last[retire_entry] = 1'b0;
+      // an entry is free once it leaves the active set, which it does a cycle after its release
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (active_q[e] && !entry_active[e]) begin
+          if (seen_last[e]) begin
+            phase_sum[PH_R_RETIRE] += cycle - 1 - t_last[e];
+            phase_count[PH_R_RETIRE]++;
+            phase_sum[PH_ALLOC_RETIRE] += cycle - 1 - t_alloc[e];
+            phase_count[PH_ALLOC_RETIRE]++;
+          end
+          seen_alloc[e] = 1'b0;
+          seen_ar[e] = 1'b0;
+          seen_first[e] = 1'b0;
+          seen_last[e] = 1'b0;
+        end
       end
       if (alloc_valid && !alloc_idx[5]) begin
         t_alloc[alloc_entry] = cycle;
@@ -214,6 +273,23 @@ module yl2_bank_perf #(
       // writeback entries in use
       wb_sum += longint'($countones(wb_valid));
       if (int'($countones(wb_valid)) > wb_peak) wb_peak = int'($countones(wb_valid));
+      slot_sum += longint'($countones(slot_valid));
+      if (int'($countones(slot_valid)) > slot_peak) slot_peak = int'($countones(slot_valid));
+
+      // miss entries in use
+      entry_sum += longint'($countones(entry_active));
+      if (int'($countones(entry_active)) > entry_peak)
+        entry_peak = int'($countones(entry_active));
+
+      // lookups and state array writes
+      if (pick_valid) begin
+        lookups++;
+        if (pick_evict) lookups_evict++;
+        else if (pick_opcode == 4'd8) lookups_prefetch++;
+      end
+      if (state_write) state_writes++;
+      if (t4_write) t4_writes++;
+      if (t3_row_write && t3_age_write) age_writes++;
 
       if (t3_merge_valid && t3_merge_adopt) adoptions++;
       else if (t3_merge_valid) merges++;
@@ -230,6 +306,7 @@ module yl2_bank_perf #(
       if (!pick_valid && snoop_block != '0) block_cycles[BL_SNOOP]++;
       if (!wq_ready) block_cycles[BL_WQ]++;
     end
+    if (rst_n && init_done) active_q = entry_active;
   end
 
   final begin
@@ -260,6 +337,7 @@ bind yl2_bank yl2_bank_perf #(
     .retire_valid(ms_retire_valid),
     .retire_idx(ms_retire_idx),
     .wb_valid(u_mem.wb_valid),
+    .slot_valid(u_mem.slot_valid),
     .t3_done_valid(u_tagpipe.done_valid_t3),
     .t3_alloc_valid(tp_alloc_valid_t3),
     .t3_merge_valid(tp_merge_valid_t3),
@@ -272,5 +350,48 @@ bind yl2_bank yl2_bank_perf #(
     .slot_occupied(u_tagpipe.u_inq.occupied),
     .slot_arrived(u_tagpipe.u_inq.arrived),
     .slot_credit_ok(u_tagpipe.u_inq.credit_ok),
-    .slot_phase(u_tagpipe.u_inq.phase)
+    .slot_phase(u_tagpipe.u_inq.phase),
+    .entry_active(u_mshr.act_q[31:0]),
+    .pick_evict(u_tagpipe.pick_evict_t0),
+    .pick_opcode(u_tagpipe.pick_hdr_t0[51:48]),
+    .state_write(u_tagpipe.w_valid),
+    .t4_write(u_tagpipe.t4_row_valid),
+    .t3_row_write(u_tagpipe.t3_valid && u_tagpipe.row_write_t3),
+    .t3_age_write(u_tagpipe.u_dec.age_state_mask != '0)
+);
+
+// A core's request lane is held when its head request is for a bank that has no request credit
+// left for it, so requests to the other banks wait too.
+module yl2_lane_perf (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic req_valid,
+    input logic req_evict,
+    input logic req_first,
+    input logic [1:0] req_bank,
+    input logic [3:0] req_avail
+);
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      for (int bank = 0; bank < 4; bank++)
+      if (yl2_perf_pkg::lane_window[bank]) yl2_perf_pkg::lane_cycles[bank]++;
+      if (req_valid && !req_evict && req_first && !req_avail[req_bank] &&
+          yl2_perf_pkg::lane_window[req_bank])
+        yl2_perf_pkg::lane_held[req_bank]++;
+    end
+  end
+
+endmodule
+
+bind yl2_cport yl2_lane_perf u_yl2_lane_perf (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .req_valid(core_req_valid),
+    .req_evict(req_is_evict),
+    .req_first(req_first_q),
+    .req_bank(req_bank),
+    .req_avail(req_avail)
 );

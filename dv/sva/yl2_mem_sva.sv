@@ -1,7 +1,9 @@
 module yl2_mem_sva #(
-    parameter int ENTRIES = 16,
+    parameter int ENTRIES = 32,
+    parameter int SLOTS   = 16,
+    parameter int SLOT_W  = 4,
     parameter int LINE_W  = 42,
-    parameter int WB_W    = 4,
+    parameter int WB_W    = 5,
     parameter int ID_W    = 5,
     parameter int ADDR_W  = 48
 ) (
@@ -59,7 +61,10 @@ module yl2_mem_sva #(
     input logic [ENTRIES-1:0] wb_issued,
     input logic [ENTRIES-1:0] wb_done,
     input logic [ENTRIES-1:0] b_now,
-    input logic [ LINE_W-1:0] wb_line            [ENTRIES]
+    input logic [ LINE_W-1:0] wb_line            [ENTRIES],
+    input logic [  SLOTS-1:0] slot_valid,
+    input logic [   WB_W-1:0] slot_entry         [  SLOTS],
+    input logic [ SLOT_W-1:0] free_slot
 );
 
   default clocking cb @(posedge clk);
@@ -117,11 +122,28 @@ module yl2_mem_sva #(
       m_axi_arid
   ));
   write_id_range :
-  assert property (m_axi_awvalid |-> int'(m_axi_awid) < ENTRIES);
+  assert property (m_axi_awvalid |-> int'(m_axi_awid) < SLOTS);
   b_for_open_write :
-  assert property (m_axi_bvalid && m_axi_bready |-> int'(m_axi_bid) < ENTRIES &&
-                   wb_valid[m_axi_bid[WB_W-1:0]] && wb_issued[m_axi_bid[WB_W-1:0]] &&
-                   !wb_done[m_axi_bid[WB_W-1:0]]);
+  assert property (m_axi_bvalid && m_axi_bready |-> int'(m_axi_bid) < SLOTS &&
+                   slot_valid[m_axi_bid[SLOT_W-1:0]] &&
+                   wb_valid[slot_entry[m_axi_bid[SLOT_W-1:0]]] &&
+                   wb_issued[slot_entry[m_axi_bid[SLOT_W-1:0]]] &&
+                   !wb_done[slot_entry[m_axi_bid[SLOT_W-1:0]]]);
+
+  // write slots
+  function automatic int slot_count(logic [ENTRIES-1:0] issued_open);
+    int count = 0;
+    for (int slot = 0; slot < SLOTS; slot++)
+    if (slot_valid[slot] && issued_open[slot_entry[slot]]) count++;
+    return count;
+  endfunction
+
+  slot_taken_when_free :
+  assert property (wr_start |-> !slot_valid[free_slot]);
+  slot_names_open_write :
+  assert property (slot_count(wb_valid & wb_issued & ~wb_done) == $countones(slot_valid));
+  open_write_has_slot :
+  assert property ($countones(wb_valid & wb_issued & ~wb_done) == $countones(slot_valid));
   r_always_ready :
   assert property (m_axi_rvalid |-> m_axi_rready);
 
@@ -147,6 +169,8 @@ endmodule
 
 bind yl2_mem yl2_mem_sva #(
     .ENTRIES(YL2_WB_ENTRIES),
+    .SLOTS  (YL2_WR_SLOTS),
+    .SLOT_W (YL2_WR_SLOT_W),
     .LINE_W (YL2_LINE_W),
     .WB_W   (YL2_WB_W),
     .ID_W   (YL2_MEM_ID_W),

@@ -83,6 +83,8 @@ module yl2_mem (
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam ENTRIES = YL2_WB_ENTRIES;
+  localparam SLOTS = YL2_WR_SLOTS;
+  localparam SLOT_W = YL2_WR_SLOT_W;
   localparam BEAT_W = YL2_DATA_W + 1;
   localparam READ_IDS = 1 << YL2_MEM_ID_W;
   localparam CREDIT_W = $clog2(YL2_FILL_LINES + 1);
@@ -147,7 +149,7 @@ module yl2_mem (
   output m_axi_wuser;
   output m_axi_wvalid;
   input m_axi_wready;
-  // write IDs stay below 16, and only bit 1 of a response tells an error
+  // write IDs are slot numbers below 16, and only bit 1 of a response tells an error
   /* verilator lint_off UNUSEDSIGNAL */
   input [YL2_MEM_ID_W-1:0] m_axi_bid;
   input [1:0] m_axi_bresp;
@@ -187,6 +189,10 @@ module yl2_mem (
   // older entries of the same line that have not been freed yet
   reg [ENTRIES-1:0] wb_after[0:ENTRIES-1];
 
+  // AXI write slots, each naming the entry whose write it carries
+  reg [SLOTS-1:0] slot_valid;
+  reg [YL2_WB_W-1:0] slot_entry[0:SLOTS-1];
+
   reg running_q;
   reg wr_active;
   reg [YL2_WB_W-1:0] wr_idx;
@@ -211,6 +217,9 @@ module yl2_mem (
   wire [ENTRIES-1:0] free_on_b;
   // the entry whose B arrives this cycle is freed at once
   wire [ENTRIES-1:0] b_now;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+  wire [SLOT_W-1:0] b_slot = m_axi_bid[SLOT_W-1:0];
+  wire [YL2_WB_W-1:0] b_entry = slot_entry[b_slot];
   wire [ENTRIES-1:0] superseded;
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] read_match;
@@ -230,7 +239,7 @@ module yl2_mem (
           (has_data[entry] || wb_poison[entry]) && cleared[entry] && !(|wb_after[entry]);
       assign drop[entry] = wb_valid[entry] && wb_wait[entry] && wb_released[entry] &&
           !has_data[entry] && !wb_poison[entry] && !wb_issued[entry];
-      assign b_now[entry] = m_axi_bvalid && m_axi_bready && m_axi_bid[YL2_WB_W-1:0] == entry;
+      assign b_now[entry] = b_take && b_entry == entry;
       assign free_on_b[entry] = wb_valid[entry] && (wb_done[entry] || b_now[entry]) &&
           !(fwd_active && fwd_idx == entry);
       assign alloc_match[entry] = wb_valid[entry] && (wb_line[entry] == tp_wb_line_t3);
@@ -269,11 +278,24 @@ module yl2_mem (
   assign mm_wb_avail = ~&wb_valid;
   assign mm_wb_freed = |free;
 
+  // lowest free write slot
+  reg [SLOT_W-1:0] free_slot;
+  always @(*) begin : lowest_free_slot
+    integer i;
+
+    free_slot = {SLOT_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!slot_valid[i]) free_slot = i[SLOT_W-1:0];
+    end
+  end
+
+  wire slot_avail = ~&slot_valid;
+
   // write issue order
   wire write_grant_valid;
   wire [YL2_WB_W-1:0] write_grant_idx;
   wire aw_in_ready;
-  wire wr_start = !wr_active && write_grant_valid && aw_in_ready;
+  wire wr_start = !wr_active && write_grant_valid && aw_in_ready && slot_avail;
 
   yl2_rr_arb #(
       .N(ENTRIES)
@@ -415,21 +437,21 @@ module yl2_mem (
   end
 
   // write address and data
-  wire [  YL2_WB_W-1:0] aw_idx;
+  wire [    SLOT_W-1:0] aw_slot;
   wire [YL2_LINE_W-1:0] aw_line;
 
   yl2_fifo #(
-      .WIDTH(YL2_WB_W + YL2_LINE_W),
+      .WIDTH(SLOT_W + YL2_LINE_W),
       .DEPTH(2)
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (wr_start),
       .in_ready (aw_in_ready),
-      .in_data  ({write_grant_idx, wb_line[write_grant_idx]}),
+      .in_data  ({free_slot, wb_line[write_grant_idx]}),
       .out_valid(m_axi_awvalid),
       .out_ready(m_axi_awready),
-      .out_data ({aw_idx, aw_line}),
+      .out_data ({aw_slot, aw_line}),
       .count    ()
   );
 
@@ -448,7 +470,7 @@ module yl2_mem (
       .count    (w_count)
   );
 
-  assign m_axi_awid    = {{YL2_MEM_ID_W - YL2_WB_W{1'b0}}, aw_idx};
+  assign m_axi_awid    = {{YL2_MEM_ID_W - SLOT_W{1'b0}}, aw_slot};
   assign m_axi_awaddr  = {aw_line, {YL2_OFFSET_W{1'b0}}};
   assign m_axi_awlen   = 8'd1;
   assign m_axi_awsize  = 3'd5;
@@ -648,8 +670,6 @@ module yl2_mem (
   // write responses
   reg b_error_q;
   reg [YL2_LINE_W-1:0] b_error_line_q;
-  wire b_take = m_axi_bvalid && m_axi_bready;
-  wire [YL2_WB_W-1:0] b_idx = m_axi_bid[YL2_WB_W-1:0];
 
   // A write error waits while a read error takes the single event output, and
   // B is held meanwhile so that no second write error is lost.
@@ -666,7 +686,7 @@ module yl2_mem (
   end
 
   always @(posedge clk) begin
-    if (b_take && m_axi_bresp[1]) b_error_line_q <= wb_line[b_idx];
+    if (b_take && m_axi_bresp[1]) b_error_line_q <= wb_line[b_entry];
   end
 
   assign mm_err_valid = r_error_q || b_error_q;
@@ -764,8 +784,22 @@ module yl2_mem (
       end
 
       if (wr_start) wb_issued[write_grant_idx] <= 1'b1;
-      if (b_take) wb_done[b_idx] <= 1'b1;
+      if (b_take) wb_done[b_entry] <= 1'b1;
     end
+  end
+
+  // a slot is free again at its B, while its entry may stay for a forward in progress
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= {SLOTS{1'b0}};
+    end else begin
+      if (b_take) slot_valid[b_slot] <= 1'b0;
+      if (wr_start) slot_valid[free_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_start) slot_entry[free_slot] <= write_grant_idx;
   end
 
 endmodule

@@ -114,8 +114,10 @@ module yl2_mshr #(
   localparam [1:0] KIND_TRANS = 2'd2;
   localparam [1:0] KIND_MAINT = 2'd3;
   localparam [YL2_MSHR_W-1:0] MISS_ENTRIES = YL2_MSHRS;
-  localparam [YL2_MSHR_W-1:0] COUNT_ONE = 1;
   localparam [2:0] MERGE_LIMIT = YL2_MERGE_MAX;
+  // one place per entry of the tagpipe's completion write queue
+  localparam SHADOWS = 4;
+  localparam SH_W = 2;
 
   input clk;
   input rst_n;
@@ -360,6 +362,7 @@ module yl2_mshr #(
   end
 
   wire [YL2_MSHR_W-1:0] f1_idx = {1'b0, f1_id_q};
+  wire [YL2_MSHR_W-1:0] mm_fill_idx = {1'b0, mm_fill_id};
 
   // a clean keeps its line, so its completion writes only the state
   reg [N-1:0] maint_keeps;
@@ -374,6 +377,8 @@ module yl2_mshr #(
   // per-entry requests
   reg [N-1:0] fill_done;
   reg [N-1:0] fill_closing;
+  reg [N-1:0] fill_arriving;
+  reg [N-1:0] adopting;
   reg [N-1:0] snp_idle;
   reg [N-1:0] gnt_ready;
   reg [N-1:0] cmp_ready;
@@ -395,7 +400,7 @@ module yl2_mshr #(
       case (ent_kind[e])
         KIND_ALLOC: begin
           gnt_ready[e] = fill_done[e];
-          cmp_ready[e] = fill_done[e] || fill_closing[e];
+          cmp_ready[e] = (fill_done[e] || fill_closing[e] || fill_arriving[e]) && !adopting[e];
         end
         KIND_TRANS: begin
           gnt_ready[e] = snp_idle[e];
@@ -443,6 +448,7 @@ module yl2_mshr #(
       cam_line_hit[e] = act_q[e] && ent_line[e] == tp_cam_line_t2;
       cam_victim_hit[e] = act_q[e] && vcam_q[e] && ent_vline[e] == tp_cam_line_t2;
       merge_ok[e] = ent_kind[e] == KIND_ALLOC && !fill_done[e] && !fill_closing[e] &&
+          !fill_arriving[e] && !cmp_sent_q[e] &&
           (ent_mcnt[e] + {2'b00, tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]}) < MERGE_LIMIT;
       // No fill beat may have passed the fill stage, so the grant and the completion see the
       // adopted requester.
@@ -454,12 +460,47 @@ module yl2_mshr #(
     end
   end
 
-  assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit);
-  assign ms_cam_idx_t2 = cam_idx;
-  assign ms_cam_victim_t2 = |cam_victim_hit;
-  assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit);
-  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit);
-  assign ms_set_ways_t2 = set_ways;
+  // completions of released entries, in write queue order
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SHADOWS-1:0] sh_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SHADOWS-1:0] sh_live;
+  reg [SHADOWS-1:0] sh_vcam;
+  reg [YL2_MSHR_W-1:0] sh_idx[0:SHADOWS-1];
+  reg [YL2_LINE_W-1:0] sh_line[0:SHADOWS-1];
+  reg [YL2_LINE_W-1:0] sh_vline[0:SHADOWS-1];
+  reg [SW-1:0] sh_set[0:SHADOWS-1];
+  reg [YL2_WAY_W-1:0] sh_way[0:SHADOWS-1];
+  reg [SH_W-1:0] sh_head;
+  reg [SH_W-1:0] sh_tail;
+
+  reg [SHADOWS-1:0] sh_line_hit;
+  reg [SHADOWS-1:0] sh_victim_hit;
+  reg [YL2_WAYS-1:0] sh_ways;
+  reg [YL2_MSHR_W-1:0] sh_cam_idx;
+
+  always @(*) begin : shadow_lookup
+    integer p;
+
+    sh_ways = {YL2_WAYS{1'b0}};
+    sh_cam_idx = {YL2_MSHR_W{1'b0}};
+    for (p = 0; p < SHADOWS; p = p + 1) begin
+      sh_line_hit[p] = sh_live[p] && sh_line[p] == tp_cam_line_t2;
+      sh_victim_hit[p] = sh_live[p] && sh_vcam[p] && sh_vline[p] == tp_cam_line_t2;
+      if (sh_line_hit[p] || sh_victim_hit[p]) sh_cam_idx = sh_cam_idx | sh_idx[p];
+      if (sh_live[p] && sh_set[p] == tp_cam_set_t2) sh_ways[sh_way[p]] = 1'b1;
+    end
+  end
+
+  wire sh_hit = |(sh_line_hit | sh_victim_hit);
+
+  assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit) || sh_hit;
+  assign ms_cam_idx_t2 = cam_idx | sh_cam_idx;
+  assign ms_cam_victim_t2 = |cam_victim_hit || |sh_victim_hit;
+  assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit) && !sh_hit;
+  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit) && !sh_hit;
+  assign ms_set_ways_t2 = set_ways | sh_ways;
   assign ms_free_count = free_q;
   assign ms_maint_free = !act_q[YL2_MSHR_MAINT];
   assign bk_mshr_busy = busy_q;
@@ -527,11 +568,15 @@ module yl2_mshr #(
   end
 
   // a lookup merges in T3 what it saw in T2, so the last beat in flight already closes the entry
+  // The completion is chosen as the last beat leaves yl2_mem, except while a read adopts the
+  // entry, so that the completion carries the adopted requester.
   always @(*) begin : closing_beat
     integer e;
 
     for (e = 0; e < N; e = e + 1) begin
       fill_closing[e] = f1_valid_q && f1_beat_q && f1_idx == e[YL2_MSHR_W-1:0];
+      fill_arriving[e] = mm_fill_valid && mm_fill_beat && mm_fill_idx == e[YL2_MSHR_W-1:0];
+      adopting[e] = tp_merge_valid_t3 && tp_merge_adopt_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0];
     end
   end
 
@@ -577,6 +622,7 @@ module yl2_mshr #(
   reg dreq_valid_q;
   reg gntn_valid_q;
   reg cmp_valid_q;
+  reg [YL2_MSHR_W-1:0] cmp_idx_q;
 
   // a miss without a back-invalidation sends its read in the cycle after allocation
   wire alloc_reads = tp_alloc_valid_t3 && !alloc_snp &&
@@ -666,10 +712,30 @@ module yl2_mshr #(
   assign ms_gntd_take = f1_take || take_fire;
   assign ms_gntd_dest = f1_take ? f1_src : ent_src[take_gidx];
 
+  // An entry whose completion enters the write queue with nothing else left is released at
+  // once, and its shadow keeps the line in the CAM until the write is in the array.
+  reg [N-1:0] early_ok;
+  always @(*) begin : early_flags
+    integer e;
+
+    for (e = 0; e < N; e = e + 1) begin
+      early_ok[e] = act_q[e] && ent_kind[e] != KIND_MAINT && (!gnt_q[e] || gnt_done_q[e]) &&
+          snp_idle[e] && !rls_need_q[e] && !rd_need_q[e] &&
+          (fill_done[e] || fill_closing[e] || ent_kind[e] == KIND_TRANS);
+    end
+  end
+
+  wire cmp_push = cmp_valid_q && tp_cmp_ready;
+  wire early_release = cmp_push && early_ok[cmp_idx_q];
+  wire sh_pop = tp_cmp_done_valid;
+  wire sh_pulse = sh_pop && sh_live[sh_head];
+
   // releases and retirement need no handshake, so the lowest index goes first
   reg rls_any;
   reg [YL2_MSHR_W-1:0] rls_gidx;
   reg [N-1:0] rls_grant;
+  reg retire_any;
+  reg [YL2_MSHR_W-1:0] retire_gidx;
   reg [N-1:0] retire_grant;
 
   always @(*) begin : release_and_retire
@@ -677,25 +743,29 @@ module yl2_mshr #(
 
     rls_any = 1'b0;
     rls_gidx = {YL2_MSHR_W{1'b0}};
-    ms_retire_valid = 1'b0;
-    ms_retire_idx = {YL2_MSHR_W{1'b0}};
+    retire_any = 1'b0;
+    retire_gidx = {YL2_MSHR_W{1'b0}};
     for (e = N - 1; e >= 0; e = e - 1) begin
       if (want_rls[e]) begin
         rls_any  = 1'b1;
         rls_gidx = e[YL2_MSHR_W-1:0];
       end
       if (want_retire[e]) begin
-        ms_retire_valid = 1'b1;
-        ms_retire_idx   = e[YL2_MSHR_W-1:0];
+        retire_any  = 1'b1;
+        retire_gidx = e[YL2_MSHR_W-1:0];
       end
     end
+
+    // the wake of a shadow goes first, a late retirement waits a cycle
+    ms_retire_valid = sh_pulse || retire_any;
+    ms_retire_idx = sh_pulse ? sh_idx[sh_head] : retire_gidx;
     for (e = 0; e < N; e = e + 1) begin
       rls_grant[e] = rls_any && rls_gidx == e[YL2_MSHR_W-1:0];
-      retire_grant[e] = ms_retire_valid && ms_retire_idx == e[YL2_MSHR_W-1:0];
+      retire_grant[e] = !sh_pulse && retire_any && retire_gidx == e[YL2_MSHR_W-1:0];
     end
   end
 
-  assign ms_retire_set = ent_set[ms_retire_idx];
+  assign ms_retire_set = sh_pulse ? sh_set[sh_head] : ent_set[retire_gidx];
 
   // output registers
   reg [YL2_MSHR_W-1:0] snp_idx_q;
@@ -719,7 +789,6 @@ module yl2_mshr #(
   reg [YL2_GNT_HDR_W-1:0] dreq_hdr_q;
   reg [YL2_MSHR_W-1:0] gntn_idx_q;
   reg [YL2_GNT_HDR_W-1:0] gntn_hdr_q;
-  reg [YL2_MSHR_W-1:0] cmp_idx_q;
   reg [SW-1:0] cmp_set_q;
   reg [YL2_WAY_W-1:0] cmp_way_q;
   reg cmp_tag_we_q;
@@ -835,7 +904,10 @@ module yl2_mshr #(
   // entry events
   wire adopt_merge = tp_merge_valid_t3 && tp_merge_adopt_t3;
   wire alloc_miss = tp_alloc_valid_t3 && tp_alloc_kind_t3 != KIND_MAINT;
-  wire retire_miss = ms_retire_valid && ms_retire_idx != YL2_MSHR_MAINT;
+  wire retire_miss = !sh_pulse && retire_any && retire_gidx != YL2_MSHR_MAINT;
+  wire [1:0] freed_count = {1'b0, retire_miss} + {1'b0, early_release};
+  wire [YL2_MSHR_W-1:0] freed_wide = {{YL2_MSHR_W - 2{1'b0}}, freed_count};
+  wire [YL2_MSHR_W-1:0] alloc_wide = {{YL2_MSHR_W - 1{1'b0}}, alloc_miss};
   wire dreq_accept = dreq_valid_q && dt_ms_ready;
   wire gntn_accept = gntn_valid_q && tp_gntn_ready;
   wire [YL2_DIR_W-1:0] done_dir = trans_dir(
@@ -883,13 +955,8 @@ module yl2_mshr #(
       free_q <= MISS_ENTRIES;
       busy_q <= {YL2_MSHR_W{1'b0}};
     end else begin
-      if (alloc_miss && !retire_miss) begin
-        free_q <= free_q - COUNT_ONE;
-        busy_q <= busy_q + COUNT_ONE;
-      end else if (retire_miss && !alloc_miss) begin
-        free_q <= free_q + COUNT_ONE;
-        busy_q <= busy_q - COUNT_ONE;
-      end
+      free_q <= free_q + freed_wide - alloc_wide;
+      busy_q <= busy_q + alloc_wide - freed_wide;
 
       for (e = 0; e < N; e = e + 1) begin
         if (tp_alloc_valid_t3 && ms_alloc_idx == e[YL2_MSHR_W-1:0]) begin
@@ -912,7 +979,7 @@ module yl2_mshr #(
           vcam_q[e] <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
           ent_mcnt[e] <= 3'd0;
         end else begin
-          if (retire_grant[e]) act_q[e] <= 1'b0;
+          if (retire_grant[e] || (early_release && cmp_idx_q == e[YL2_MSHR_W-1:0])) act_q[e] <= 1'b0;
           if (tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]) begin
             ent_mcnt[e] <= ent_mcnt[e] + 3'd1;
             if (tp_merge_adopt_t3) gnt_q[e] <= 1'b1;
@@ -947,12 +1014,44 @@ module yl2_mshr #(
 
           // completion
           if (cmp_load && cmp_grant[e]) cmp_sent_q[e] <= 1'b1;
-          if (tp_cmp_done_valid && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
+          if (sh_pop && !sh_live[sh_head] && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
             cmp_done_q[e] <= 1'b1;
             vcam_q[e] <= 1'b0;
           end
         end
       end
+    end
+  end
+
+  // completion shadow
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid <= {SHADOWS{1'b0}};
+      sh_live  <= {SHADOWS{1'b0}};
+      sh_head  <= {SH_W{1'b0}};
+      sh_tail  <= {SH_W{1'b0}};
+    end else begin
+      if (sh_pop) begin
+        sh_valid[sh_head] <= 1'b0;
+        sh_live[sh_head]  <= 1'b0;
+        sh_head           <= sh_head + 1'b1;
+      end
+      if (cmp_push) begin
+        sh_valid[sh_tail] <= 1'b1;
+        sh_live[sh_tail]  <= early_release;
+        sh_tail           <= sh_tail + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmp_push) begin
+      sh_idx[sh_tail]   <= cmp_idx_q;
+      sh_line[sh_tail]  <= ent_line[cmp_idx_q];
+      sh_vline[sh_tail] <= ent_vline[cmp_idx_q];
+      sh_vcam[sh_tail]  <= vcam_q[cmp_idx_q];
+      sh_set[sh_tail]   <= ent_set[cmp_idx_q];
+      sh_way[sh_tail]   <= ent_way[cmp_idx_q];
     end
   end
 

@@ -97,7 +97,7 @@ module yl2_tagpipe #(
     output [            41:0] tp_alloc_victim_line_t3,
     output [            14:0] tp_alloc_victim_dir_t3,
     output                    tp_alloc_wb_t3,
-    output [             3:0] tp_alloc_wb_idx_t3,
+    output [             4:0] tp_alloc_wb_idx_t3,
     input  [             5:0] ms_alloc_idx,
     output                    tp_merge_valid_t3,
     output [             5:0] tp_merge_idx_t3,
@@ -141,7 +141,7 @@ module yl2_tagpipe #(
     output [            63:0] tp_dreq_mask_t4,
     output [             1:0] tp_dreq_poison_t4,
     output [            52:0] tp_dreq_gnt_hdr_t4,
-    output [             3:0] tp_dreq_wb_idx_t4,
+    output [             4:0] tp_dreq_wb_idx_t4,
     output [             3:0] tp_dreq_amo_op_t4,
     output                    tp_dreq_amo_size_t4,
     output [             5:0] tp_dreq_amo_offset_t4,
@@ -149,14 +149,14 @@ module yl2_tagpipe #(
 
     // writeback entries
     input         mm_wb_avail,
-    input  [ 3:0] mm_wb_free_idx,
+    input  [ 4:0] mm_wb_free_idx,
     output        tp_wb_alloc_t3,
     output [41:0] tp_wb_line_t3,
     output        tp_wb_array_t3,
     output        tp_wb_wait_t3,
     output        tp_wb_poison_t3,
     input         mm_wb_freed,
-    input  [ 3:0] mm_wb_freed_idx
+    input  [ 4:0] mm_wb_freed_idx
 );
 
   // the shared constants are included whole
@@ -964,7 +964,7 @@ module yl2_tagpipe #(
   reg [            2:0] t4_dreq_op;
   reg [            3:0] t4_dreq_way;
   reg [           41:0] t4_dreq_line;
-  reg [            3:0] t4_wb_idx;
+  reg [            4:0] t4_wb_idx;
   reg [            1:0] t4_grant_state;
   reg                   t4_grant_error;
   reg                   t4_gntn_valid;
@@ -981,7 +981,7 @@ module yl2_tagpipe #(
       t4_dreq_op      <= 3'd0;
       t4_dreq_line    <= 42'd0;
       t4_dreq_way     <= 4'd0;
-      t4_wb_idx       <= 4'd0;
+      t4_wb_idx       <= 5'd0;
       t4_grant_state  <= 2'd0;
       t4_grant_error  <= 1'b0;
       t4_gntn_valid   <= 1'b0;

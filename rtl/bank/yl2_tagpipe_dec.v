@@ -85,7 +85,7 @@ module yl2_tagpipe_dec #(
     input       ms_maint_free,
     input [5:0] ms_alloc_idx,
     input       mm_wb_avail,
-    input [3:0] mm_wb_free_idx,
+    input [4:0] mm_wb_free_idx,
 
     input [17:0] cfg_class_of_src,
     input [63:0] cfg_way_mask,
@@ -109,7 +109,7 @@ module yl2_tagpipe_dec #(
     output     [            41:0] tp_alloc_victim_line_t3,
     output     [            14:0] tp_alloc_victim_dir_t3,
     output reg                    tp_alloc_wb_t3,
-    output     [             3:0] tp_alloc_wb_idx_t3,
+    output     [             4:0] tp_alloc_wb_idx_t3,
     output reg                    tp_merge_valid_t3,
     output     [             5:0] tp_merge_idx_t3,
     output reg                    tp_merge_adopt_t3,

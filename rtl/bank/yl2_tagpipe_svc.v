@@ -43,7 +43,7 @@ module yl2_tagpipe_svc #(
     input [                     5:0] t3_held_idx,
     input                            maint_free_t3,
     input                            mm_wb_avail,
-    input [                     3:0] mm_wb_free_idx,
+    input [                     4:0] mm_wb_free_idx,
 
     // decision for the lookup
     output reg [ 1:0] svc_action_t3,
@@ -78,7 +78,7 @@ module yl2_tagpipe_svc #(
     input [             5:0] ms_retire_idx,
     input [$clog2(SETS)-1:0] ms_retire_set,
     input                    mm_wb_freed,
-    input [             3:0] mm_wb_freed_idx
+    input [             4:0] mm_wb_freed_idx
 );
 
   // the shared constants are included whole
@@ -132,7 +132,7 @@ module yl2_tagpipe_svc #(
   reg  [     5:0] mnt_entry;
   reg             mnt_ecc;
   reg             mnt_wb_pending;
-  reg  [     3:0] mnt_wb_idx;
+  reg  [     4:0] mnt_wb_idx;
   reg             mnt_entry_pending;
   wire [  SW-1:0] mnt_set = mnt_line[YL2_BANK_W+:SW];
 
@@ -145,7 +145,7 @@ module yl2_tagpipe_svc #(
   reg  [     5:0] flush_entry;
   reg             flush_ecc;
   reg             flush_entry_pending;
-  reg  [    15:0] flush_wb_pending;
+  reg  [YL2_WB_ENTRIES-1:0] flush_wb_pending;
 
   // patrol scrub
   reg             scrub_active;
@@ -157,9 +157,10 @@ module yl2_tagpipe_svc #(
   reg             scrub_ecc;
 
   // writeback entries in use, for the flush drain
-  reg  [    15:0] wb_busy;
-  wire [    15:0] wb_alloc_bit = tp_wb_alloc_t3 ? (16'd1 << mm_wb_free_idx) : 16'd0;
-  wire [    15:0] wb_freed_bit = mm_wb_freed ? (16'd1 << mm_wb_freed_idx) : 16'd0;
+  reg  [YL2_WB_ENTRIES-1:0] wb_busy;
+  wire [YL2_WB_ENTRIES-1:0] wb_one = {{YL2_WB_ENTRIES - 1{1'b0}}, 1'b1};
+  wire [YL2_WB_ENTRIES-1:0] wb_alloc_bit = tp_wb_alloc_t3 ? (wb_one << mm_wb_free_idx) : {YL2_WB_ENTRIES{1'b0}};
+  wire [YL2_WB_ENTRIES-1:0] wb_freed_bit = mm_wb_freed ? (wb_one << mm_wb_freed_idx) : {YL2_WB_ENTRIES{1'b0}};
 
   // T0 choice, maintenance first
   wire            mnt_want = mnt_busy && (mnt_phase == PH_READY);
@@ -373,7 +374,7 @@ module yl2_tagpipe_svc #(
   wire outcome_flush = outcome && (t3_svc_kind == SVC_FLUSH);
   wire outcome_scrub = outcome && (t3_svc_kind == SVC_SCRUB);
   wire parked = done_action_t3 == ACT_PARK;
-  wire [15:0] wb_busy_next = (wb_busy | wb_alloc_bit) & ~wb_freed_bit;
+  wire [YL2_WB_ENTRIES-1:0] wb_busy_next = (wb_busy | wb_alloc_bit) & ~wb_freed_bit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +390,7 @@ module yl2_tagpipe_svc #(
       mnt_entry           <= 6'd0;
       mnt_ecc             <= 1'b0;
       mnt_wb_pending      <= 1'b0;
-      mnt_wb_idx          <= 4'd0;
+      mnt_wb_idx          <= 5'd0;
       mnt_entry_pending   <= 1'b0;
       flush_active        <= 1'b0;
       flush_phase         <= PH_READY;
@@ -399,7 +400,7 @@ module yl2_tagpipe_svc #(
       flush_entry         <= 6'd0;
       flush_ecc           <= 1'b0;
       flush_entry_pending <= 1'b0;
-      flush_wb_pending    <= 16'd0;
+      flush_wb_pending    <= {YL2_WB_ENTRIES{1'b0}};
       scrub_active        <= 1'b0;
       scrub_phase         <= PH_READY;
       scrub_set           <= {SW{1'b0}};
@@ -407,7 +408,7 @@ module yl2_tagpipe_svc #(
       scrub_wait          <= WAIT_ENTRY;
       scrub_entry         <= 6'd0;
       scrub_ecc           <= 1'b0;
-      wb_busy             <= 16'd0;
+      wb_busy             <= {YL2_WB_ENTRIES{1'b0}};
     end else begin
       bk_mnt_done   <= 1'b0;
       bk_flush_done <= 1'b0;
@@ -516,7 +517,7 @@ module yl2_tagpipe_svc #(
 
         if (flush_phase == PH_DRAIN) begin
           flush_wb_pending <= flush_wb_pending & ~wb_freed_bit;
-          if (flush_wb_pending == 16'd0 && !flush_entry_pending) begin
+          if (flush_wb_pending == {YL2_WB_ENTRIES{1'b0}} && !flush_entry_pending) begin
             flush_active  <= 1'b0;
             bk_flush_done <= 1'b1;
           end

@@ -66,8 +66,10 @@ localparam YL2_MSHR_ENTRIES = 33;
 localparam YL2_MSHR_W = 6;
 localparam [5:0] YL2_MSHR_MAINT = 6'd32;
 localparam YL2_MERGE_MAX = 4;
-localparam YL2_WB_ENTRIES = 16;
-localparam YL2_WB_W = 4;
+localparam YL2_WB_ENTRIES = 32;
+localparam YL2_WB_W = 5;
+localparam YL2_WR_SLOTS = 16;
+localparam YL2_WR_SLOT_W = 4;
 localparam YL2_MEM_ID_W = 5;
 
 // request lane header

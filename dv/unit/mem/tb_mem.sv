@@ -4,7 +4,8 @@ module tb_mem;
   localparam int DATA_W = 256;
   localparam int ID_W = 5;
   localparam int ADDR_W = 48;
-  localparam int ENTRIES = 16;
+  localparam int ENTRIES = 32;
+  localparam int SLOTS = 16;
   localparam int READ_IDS = 32;
   localparam int POOL = 48;
 
@@ -13,7 +14,7 @@ module tb_mem;
   logic rst_n;
 
   logic mm_wb_avail;
-  logic [3:0] mm_wb_free_idx;
+  logic [4:0] mm_wb_free_idx;
   logic mm_wb_freed;
   logic tp_wb_alloc_t3;
   logic [LINE_W-1:0] tp_wb_line_t3;
@@ -29,14 +30,14 @@ module tb_mem;
   logic [DATA_W-1:0] mm_fill_data;
   logic mm_fill_poison;
   logic ms_wb_release_valid;
-  logic [3:0] ms_wb_release_idx;
+  logic [4:0] ms_wb_release_idx;
   logic dt_wb_valid;
-  logic [3:0] dt_wb_idx;
+  logic [4:0] dt_wb_idx;
   logic dt_wb_beat;
   logic [DATA_W-1:0] dt_wb_data;
   logic dt_wb_poison;
   logic sn_wb_valid;
-  logic [3:0] sn_wb_idx;
+  logic [4:0] sn_wb_idx;
   logic sn_wb_beat;
   logic [DATA_W-1:0] sn_wb_data;
   logic sn_wb_poison;
@@ -205,11 +206,22 @@ module tb_mem;
     bit [1:0]          array_sent;
     bit [1:0]          snoop_sent;
     bit                released;
+    bit                written;
+    bit                w_done;
+    int                order;
     logic [DATA_W:0]   array_beat[2];
     logic [DATA_W:0]   snoop_beat[2];
   } entry_t;
 
   entry_t entries[ENTRIES];
+  int slot_owner[SLOTS];
+  int w_order[$];
+  int w_beats;
+  int next_order;
+  bit b_error_line[POOL];
+  int read_source[READ_IDS];
+  int read_source_order[READ_IDS];
+  bit read_after_error[READ_IDS];
   logic [LINE_W-1:0] pool[POOL];
   logic [DATA_W:0] latest[POOL][2];
   bit line_reading[POOL];
@@ -238,6 +250,9 @@ module tb_mem;
   int same_line_chains;
   int read_errors_seen;
   int write_errors_seen;
+  int forwards_after_w;
+  int reads_after_b_error;
+  int allocs_slots_full;
   int resets;
 
   task automatic fail(string what);
@@ -277,6 +292,9 @@ module tb_mem;
 
   task automatic resync();
     foreach (entries[i]) entries[i].busy = 0;
+    w_order.delete();
+    w_beats = 0;
+    foreach (b_error_line[i]) b_error_line[i] = 0;
     foreach (read_open[i]) read_open[i] = 0;
     foreach (line_reading[i]) line_reading[i] = 0;
     line_allocating = -1;
@@ -307,6 +325,9 @@ module tb_mem;
         entry.array_sent = 0;
         entry.snoop_sent = 0;
         entry.released = 0;
+        entry.written = 0;
+        entry.w_done = 0;
+        entry.order = next_order++;
         for (int beat = 0; beat < 2; beat++) begin
           entry.array_beat[beat] = random_beat(5);
           entry.snoop_beat[beat] = random_beat(5);
@@ -327,7 +348,28 @@ module tb_mem;
           drops++;
         end
       end
-      if (bvalid && bready) entries[bid[3:0]].busy = 0;
+      // a write takes the oldest unwritten entry of its line, its W beats follow in AW order
+      if (awvalid && awready) begin
+        automatic int owner = -1;
+        foreach (entries[i])
+        if (entries[i].busy && !entries[i].written && entries[i].line == awaddr[ADDR_W-1:6] &&
+            (owner < 0 || entries[i].order < entries[owner].order))
+          owner = i;
+        if (owner < 0) fail($sformatf("write of line %h with no entry", awaddr[ADDR_W-1:6]));
+        else begin
+          entries[owner].written = 1;
+          slot_owner[awid[3:0]] = owner;
+          w_order.push_back(owner);
+        end
+      end
+      if (wvalid && wready && wlast && w_order.size() > 0)
+        entries[w_order.pop_front()].w_done = 1;
+      if (tp_wb_alloc_t3 && tp_wb_array_t3 && &u_mem.slot_valid) allocs_slots_full++;
+      if (bvalid && bready) begin
+        automatic int owner = slot_owner[bid[3:0]];
+        entries[owner].busy = 0;
+        if (bresp[1]) b_error_line[pool_index(entries[owner].line)] = 1;
+      end
 
       if (ms_rd_valid && mm_rd_ready) request_pending = 0;
       if (!mm_wb_avail) full_cycles++;
@@ -340,6 +382,10 @@ module tb_mem;
         else if (read_got[id][mm_fill_beat])
           fail($sformatf("beat %0d of ID %0d twice", mm_fill_beat, id));
         else begin
+          if (!u_slave.read_from_memory[id] && read_got[id] == 2'b00 &&
+              entries[read_source[id]].busy && entries[read_source[id]].order == read_source_order[id] &&
+              entries[read_source[id]].w_done)
+            forwards_after_w++;
           read_got[id][mm_fill_beat] = 1;
           if (u_slave.read_from_memory[id] && u_slave.r_error_sent[id][mm_fill_beat]) begin
             if (!mm_fill_poison) fail($sformatf("error beat of ID %0d not poisoned", id));
@@ -360,6 +406,7 @@ module tb_mem;
             line_reading[read_line[id]] = 0;
             reads_done++;
             if (!u_slave.read_from_memory[id]) forwards++;
+            if (read_after_error[id]) reads_after_b_error++;
           end
         end
       end
@@ -407,7 +454,7 @@ module tb_mem;
           automatic int slot = (pick + step) % (2 * ENTRIES);
           if (entries[slot/2].busy && entries[slot/2].array && !entries[slot/2].array_sent[slot%2]) begin
             dt_wb_valid <= 1;
-            dt_wb_idx <= 4'(slot / 2);
+            dt_wb_idx <= 5'(slot / 2);
             dt_wb_beat <= slot % 2;
             {dt_wb_poison, dt_wb_data} <= entries[slot/2].array_beat[slot%2];
             break;
@@ -421,7 +468,7 @@ module tb_mem;
           automatic int slot = (pick + step) % (2 * ENTRIES);
           if (entries[slot/2].busy && entries[slot/2].snoop && !entries[slot/2].snoop_sent[slot%2]) begin
             sn_wb_valid <= 1;
-            sn_wb_idx <= 4'(slot / 2);
+            sn_wb_idx <= 5'(slot / 2);
             sn_wb_beat <= slot % 2;
             {sn_wb_poison, sn_wb_data} <= entries[slot/2].snoop_beat[slot%2];
             break;
@@ -438,7 +485,7 @@ module tb_mem;
               (!entries[slot].snoop || entries[slot].snoop_sent == 2'b11) &&
               !(sn_wb_valid && sn_wb_idx == slot)) begin
             ms_wb_release_valid <= 1;
-            ms_wb_release_idx   <= 4'(slot);
+            ms_wb_release_idx   <= 5'(slot);
             break;
           end
         end
@@ -459,6 +506,15 @@ module tb_mem;
             read_line[id] = index;
             read_got[id] = 0;
             read_expected[id] = latest[index];
+            read_after_error[id] = b_error_line[index];
+            read_source[id] = 0;
+            read_source_order[id] = -1;
+            foreach (entries[i])
+            if (entries[i].busy && entries[i].line == pool[index] &&
+                entries[i].order > read_source_order[id]) begin
+              read_source[id] = i;
+              read_source_order[id] = entries[i].order;
+            end
             line_reading[index] = 1;
             u_slave.read_from_memory[id] = 0;
           end
@@ -537,8 +593,10 @@ module tb_mem;
     alloc_percent = 20;
     run_cycles(1500);
     if (full_cycles == 0) fail("writeback buffer never filled");
-    if (u_slave.max_writes_open != 16)
+    if (u_slave.max_writes_open != SLOTS)
       fail($sformatf("only %0d writes open at most", u_slave.max_writes_open));
+    if (allocs_slots_full == 0) fail("no dirty victim arrived while every write slot was in use");
+    if (forwards_after_w == 0) fail("no read forwarded from an entry waiting for its B");
 
     // every read ID in flight
     u_slave.read_latency_min = 300;
@@ -564,6 +622,7 @@ module tb_mem;
     check_memory();
     if (u_slave.errors_sent.size() != 0) fail("error events missing");
     if (read_errors_seen == 0 || write_errors_seen == 0) fail("no error events seen");
+    if (reads_after_b_error == 0) fail("no read of a line whose writeback had a B error");
 
     // reset with traffic in flight, then carry on
     traffic_on = 1;
@@ -584,6 +643,9 @@ module tb_mem;
         "tb_mem: %0d full cycles, %0d reads and %0d writes open at most, %0d read and %0d write errors, %0d resets",
         full_cycles, u_slave.max_reads_open, u_slave.max_writes_open, read_errors_seen,
         write_errors_seen, resets);
+    $display(
+        "tb_mem: %0d victims reserved with every write slot in use, %0d reads forwarded after the last W beat, %0d reads after a B error",
+        allocs_slots_full, forwards_after_w, reads_after_b_error);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

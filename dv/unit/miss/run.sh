@@ -5,7 +5,7 @@ build=${1:-$root/build/unitverif/miss}
 mkdir -p "$build"
 cd "$root"
 
-tests="mix snoop_heavy credit_wait fill_storm one_set maintenance"
+tests="mix snoop_heavy credit_wait fill_storm one_set io_grants maintenance"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \

@@ -45,7 +45,8 @@ module tb_miss;
   logic [1:0] tp_alloc_kind_t3, tp_alloc_gnt_state_t3;
   logic [41:0] tp_alloc_line_t3, tp_alloc_victim_line_t3;
   logic [SW-1:0] tp_alloc_set_t3;
-  logic [3:0] tp_alloc_way_t3, tp_alloc_src_t3, tp_alloc_opcode_t3, tp_alloc_wb_idx_t3;
+  logic [3:0] tp_alloc_way_t3, tp_alloc_src_t3, tp_alloc_opcode_t3;
+  logic [4:0] tp_alloc_wb_idx_t3;
   logic [14:0] tp_alloc_dir_t3, tp_alloc_victim_dir_t3;
   logic [7:0] tp_alloc_snp_targets_t3;
   logic tp_merge_valid_t3, tp_merge_adopt_t3;
@@ -78,7 +79,7 @@ module tb_miss;
   logic [4:0] mm_fill_id;
   logic [255:0] mm_fill_data;
   logic ms_wb_release_valid;
-  logic [3:0] ms_wb_release_idx;
+  logic [4:0] ms_wb_release_idx;
 
   // data array side
   logic ms_fill_valid, ms_fill_beat, ms_fill_poison, ms_fill_write, ms_fill_forward;
@@ -96,7 +97,7 @@ module tb_miss;
   logic [255:0] sn_sdata_data;
   logic [52:0] sn_sdata_gnt_hdr;
   logic sn_wb_valid, sn_wb_beat, sn_wb_poison;
-  logic [  3:0] sn_wb_idx;
+  logic [  4:0] sn_wb_idx;
   logic [255:0] sn_wb_data;
   logic dt_gntd_valid, dt_gntd_last;
   logic [52:0] dt_gntd_hdr;
@@ -117,7 +118,8 @@ module tb_miss;
   logic [ 5:0] ms_snp_idx;
   logic [41:0] ms_snp_line;
   logic [ 7:0] ms_snp_targets;
-  logic [3:0] ms_snp_wb_idx, ms_snp_way;
+  logic [4:0] ms_snp_wb_idx;
+  logic [3:0] ms_snp_way;
   logic [SW-1:0] ms_snp_set;
   logic [  52:0] ms_snp_gnt_hdr;
   logic sn_done_valid, sn_done_data;
@@ -303,6 +305,7 @@ module tb_miss;
   int core_percent;
   int credit_return_percent;
   int t4_percent;
+  int io_percent;
   int merge_percent;
   int kind_weights[3];
   bit [8:0] dest_hold;
@@ -378,6 +381,7 @@ module tb_miss;
   bit e_took_credit[32];
   bit e_cmp_seen[32];
   bit e_cmp_done[32];
+  int e_gnt_cycle[32];
   bit e_released[32];
   logic [7:0] e_snp_sent[32];
   logic [7:0] e_vsnp_sent[32];
@@ -414,7 +418,22 @@ module tb_miss;
 
   function automatic int find_entry(logic [41:0] line, output bit victim,
                                     input bit registered = 1'b0);
+    bit shadow;
+    return find_holder(line, victim, shadow, registered);
+  endfunction
+
+  function automatic int find_holder(logic [41:0] line, output bit victim, output bit shadow,
+                                     input bit registered = 1'b0);
     victim = 1'b0;
+    shadow = 1'b0;
+    foreach (sh_idx[p]) begin
+      if (!sh_live[p]) continue;
+      if (sh_line[p] == line || (sh_victim[p] && sh_vline[p] == line)) begin
+        victim = sh_line[p] != line;
+        shadow = 1'b1;
+        return sh_idx[p];
+      end
+    end
     for (int i = 0; i < 32; i++) begin
       if (registered && e_alloc_cycle[i] >= cycle) continue;
       if (e_valid[i] && e_line[i] == line) return i;
@@ -447,9 +466,10 @@ module tb_miss;
 
   // grants in flight per core, as the snoop order rule counts them
   int inflight[8];
+  int io_grants_inflight, io_hold_cycles;
 
   // writeback entries
-  bit wb_busy[16];
+  bit wb_busy[32];
 
   // snoop buffers at the cports
   int snp_occ[8];
@@ -484,6 +504,19 @@ module tb_miss;
   // completion queue model
   int done_timer[$];
   int done_idx[$];
+  bit done_live[$];
+
+  // lines of released entries whose completion is still queued, in queue order
+  int sh_idx[$];
+  logic [41:0] sh_line[$];
+  logic [41:0] sh_vline[$];
+  bit sh_victim[$];
+  int sh_set[$];
+  int sh_way[$];
+  bit sh_live[$];
+  int early_releases, late_retires, max_early, shadow_hits;
+  bit shadow_popped;
+  int popped_idx, popped_set;
 
   // dataless lane
   logic [52:0] gntn_q[$];
@@ -509,6 +542,7 @@ module tb_miss;
     for (int i = 0; i < 32; i++)
     if (e_valid[i] && e_set[i] == set && e_kind[i] != 1 && !(registered && e_alloc_cycle[i] >= cycle))
       r[e_way[i]] = 1'b1;
+    foreach (sh_idx[p]) if (sh_live[p] && sh_set[p] == set) r[sh_way[p]] = 1'b1;
     return r;
   endfunction
 
@@ -521,11 +555,11 @@ module tb_miss;
 
   // CAM reference, checked every cycle against a random query
   task automatic check_cam();
-    bit v;
+    bit v, shadow;
     int i;
     bit must, may;
     int merges;
-    i = find_entry(tp_cam_line_t2, v, 1'b1);
+    i = find_holder(tp_cam_line_t2, v, shadow, 1'b1);
     if (tp_alloc_valid_t3 && int'(ms_alloc_idx) != alloc_slot)
       fail($sformatf("allocation index %0d, lowest free entry %0d", ms_alloc_idx, alloc_slot));
     if (int'(ms_free_count) != 32 - registered_count())
@@ -562,6 +596,21 @@ module tb_miss;
            )
            ));
     if (i < 0) return;
+    if (shadow) begin
+      shadow_hits++;
+      if (int'(ms_cam_idx_t2) != i || ms_cam_victim_t2 != v || ms_cam_mergeable_t2 || ms_cam_adopt_t2)
+        fail($sformatf(
+             "CAM for line %h of a released entry gives entry %0d victim %0d mergeable %0d adopt %0d, expected %0d %0d",
+             tp_cam_line_t2,
+             ms_cam_idx_t2,
+             ms_cam_victim_t2,
+             ms_cam_mergeable_t2,
+             ms_cam_adopt_t2,
+             i,
+             v
+             ));
+      return;
+    end
     if (int'(ms_cam_idx_t2) != i || ms_cam_victim_t2 != v)
       fail($sformatf(
            "CAM for line %h gives entry %0d victim %0d, expected %0d %0d",
@@ -694,7 +743,7 @@ module tb_miss;
           gnt = 1'b0;
           gdata = 1'b0;
           gstate = YL2_STATE_I;
-          if (chance(30)) src = 8;
+          if (chance(io_percent)) src = 8;
         end
         if (chance(70)) begin
           vline = pool[rnd(pool.size())];
@@ -710,7 +759,7 @@ module tb_miss;
           wb = vdir[2] || vdir[14];
           if (wb) begin
             wb_idx = -1;
-            for (int k = 0; k < 16; k++)
+            for (int k = 0; k < 32; k++)
             if (!wb_busy[k]) begin
               wb_idx = k;
               break;
@@ -722,7 +771,7 @@ module tb_miss;
       1: begin
         opc = YL2_OPC_READ_UNCACHED;
         gstate = YL2_STATE_I;
-        if (chance(30)) src = 8;
+        if (chance(io_percent)) src = 8;
       end
       default: begin
         pick  = rnd(100);
@@ -752,7 +801,7 @@ module tb_miss;
           gdata = 1'b0;
         end else if (pick < 75) begin
           opc = YL2_OPC_READ_UNCACHED;
-          if (chance(30)) src = 8;
+          if (chance(io_percent)) src = 8;
           if (owner == src) owner = (owner + 1) % 8;
           dir = dir_word(chance(30), 8'(1 << owner), 1'b1, owner, 1);
           targets = 8'(1 << owner);
@@ -760,7 +809,7 @@ module tb_miss;
           gstate = YL2_STATE_I;
         end else begin
           opc = chance(50) ? YL2_OPC_WRITE_UNCACHED : YL2_OPC_ATOMIC;
-          if (chance(30)) src = 8;
+          if (chance(io_percent)) src = 8;
           if (chance(40)) dir = dir_word(chance(30), 8'(1 << owner), 1'b1, owner, 1);
           else dir = dir_word(chance(30), 8'(rnd(255) + 1), 1'b0, 0, 1);
           targets = dir[10:3];
@@ -804,7 +853,7 @@ module tb_miss;
     tp_alloc_victim_line_t3 <= vline;
     tp_alloc_victim_dir_t3 <= vdir;
     tp_alloc_wb_t3 <= wb;
-    tp_alloc_wb_idx_t3 <= 4'(wb_idx);
+    tp_alloc_wb_idx_t3 <= 5'(wb_idx);
 
     e_valid[slot] = 1'b1;
     e_kind[slot] = kind;
@@ -895,7 +944,9 @@ module tb_miss;
       fail($sformatf("entry %0d (opc %0d) sends a grant by %s but needs none", i, e_opc[i], path));
     if (e_gnt_issued[i]) fail($sformatf("entry %0d sends a second grant by %s", i, path));
     e_gnt_issued[i] = 1'b1;
+    e_gnt_cycle[i] = cycle;
     if (e_src[i] < 8) inflight[e_src[i]]++;
+    else io_grants_inflight++;
   endtask
 
   // grants that left this cycle, then snoops checked against the grants still in flight
@@ -904,12 +955,14 @@ module tb_miss;
       int d;
       d = int'(dt_gntd_hdr[52:49]);
       if (d < 8) inflight[d]--;
+      else io_grants_inflight--;
       gd_owed[d]++;
     end
     if (bk_gntn_valid) begin
       int d;
       d = int'(bk_gntn_hdr[52:49]);
       if (d < 8) inflight[d]--;
+      else io_grants_inflight--;
       gn_owed[d]++;
     end
     if (bk_snp_valid)
@@ -925,6 +978,24 @@ module tb_miss;
 
   // one step of every model
   task automatic step();
+    // the completion at the head of the queue reaches the array this cycle
+    shadow_popped = 1'b0;
+    if (tp_cmp_done_valid) begin
+      if (sh_idx.size() == 0 || sh_idx[0] != int'(tp_cmp_done_idx))
+        fail($sformatf("completion of entry %0d written out of queue order", tp_cmp_done_idx));
+      else begin
+        shadow_popped = sh_live[0];
+        popped_idx = sh_idx[0];
+        popped_set = sh_set[0];
+        void'(sh_idx.pop_front());
+        void'(sh_line.pop_front());
+        void'(sh_vline.pop_front());
+        void'(sh_victim.pop_front());
+        void'(sh_set.pop_front());
+        void'(sh_way.pop_front());
+        void'(sh_live.pop_front());
+      end
+    end
 
     // memory read requests
     if (ms_rd_valid && mm_rd_ready) begin
@@ -1126,10 +1197,11 @@ module tb_miss;
       int d;
       d = int'(tp_gnt_issue_dest_t4);
       if (d < 8) inflight[d]++;
+      else io_grants_inflight++;
     end
     if (allocate_on && chance(t4_percent)) begin
       int d;
-      d = rnd(9);
+      d = chance(io_percent) ? 8 : rnd(8);
       if (!(d < 8 && (block_hist[3][d] || block_hist[4][d]))) begin
         if (chance(60) && gd_credits[d] > 0) begin
           gd_credits[d]--;
@@ -1441,6 +1513,29 @@ module tb_miss;
                ));
         done_timer.push_back(1 + rnd(3));
         done_idx.push_back(i);
+        // nothing else left: the entry is released and its line stays held until the write
+        if (e_kind[i] != 3 && (!e_gnt[i] || (e_gnt_issued[i] && e_gnt_cycle[i] < cycle)) &&
+            rsp_complete(i) && !(e_wb[i] && e_vdir[i][14] && !e_released[i]) &&
+            (e_kind[i] == 2 || e_fill_beats[i] == 2)) begin
+          done_live.push_back(1'b1);
+          sh_idx.push_back(i);
+          sh_line.push_back(e_line[i]);
+          sh_vline.push_back(e_vline[i]);
+          sh_victim.push_back(e_kind[i] == 0 && e_victim[i]);
+          sh_set.push_back(e_set[i]);
+          sh_way.push_back(e_way[i]);
+          sh_live.push_back(1'b1);
+          retire_entry(i, 1'b1);
+        end else begin
+          done_live.push_back(1'b0);
+          sh_idx.push_back(i);
+          sh_line.push_back(e_line[i]);
+          sh_vline.push_back(e_vline[i]);
+          sh_victim.push_back(1'b0);
+          sh_set.push_back(e_set[i]);
+          sh_way.push_back(e_way[i]);
+          sh_live.push_back(1'b0);
+        end
       end
     end
     tp_cmp_ready <= chance(cmp_ready_percent);
@@ -1452,7 +1547,7 @@ module tb_miss;
       i = done_idx.pop_front();
       tp_cmp_done_valid <= 1'b1;
       tp_cmp_done_idx   <= 6'(i);
-      e_cmp_done[i] = 1'b1;
+      if (!done_live.pop_front()) e_cmp_done[i] = 1'b1;
     end
 
     // waits imposed on entries that count against the retirement bound
@@ -1471,57 +1566,73 @@ module tb_miss;
       if (stalled) e_wait[i]++;
     end
 
-    // retirement
-    if (ms_retire_valid) begin
+    // retirement, first the wake of a released entry whose completion is now in the array
+    if (shadow_popped) begin
+      if (!ms_retire_valid || int'(ms_retire_idx) != popped_idx ||
+          int'(ms_retire_set) != popped_set)
+        fail($sformatf(
+             "completion of released entry %0d in the array, wake %0d entry %0d set %0d",
+             popped_idx,
+             ms_retire_valid,
+             ms_retire_idx,
+             ms_retire_set
+             ));
+    end else if (ms_retire_valid) begin
       int i;
       i = int'(ms_retire_idx);
       if (i >= 32 || !e_valid[i]) fail($sformatf("retirement of idle entry %0d", i));
-      else begin
-        logic [14:0] dir;
-        bit a, b;
-        if (int'(ms_retire_set) != e_set[i])
-          fail($sformatf("entry %0d retires with set %0d", i, ms_retire_set));
-        if (e_gnt[i] && !e_gnt_issued[i]) fail($sformatf("entry %0d retires before its grant", i));
-        if (e_gnt[i] && e_gdata[i] && e_fwd_beats[i] == 1)
-          fail($sformatf("entry %0d retires in the middle of a forwarded grant", i));
-        if (cmp_expected(i, dir, a, b) && !e_cmp_done[i])
-          fail($sformatf("entry %0d retires before its completion is in the array", i));
-        if (e_kind[i] != 2 && e_fill_beats[i] < 2)
-          fail($sformatf("entry %0d retires before its fill", i));
-        if (!rsp_complete(i)) fail($sformatf("entry %0d retires before its snoop responses", i));
-        if (e_wb[i] && !e_vdir[i][14] && e_vdir[i][10:3] != 0) begin
-          if (e_released[i]) shared_dirty_released++;
-          else shared_dirty_kept++;
-        end
-        if (e_wb[i] && e_vdir[i][14] && !e_released[i])
-          fail($sformatf(
-               "entry %0d retires without releasing writeback entry %0d (victim %h directory %h, responses %h, data beats %0d)",
-               i,
-               e_wb_idx[i],
-               e_vline[i],
-               e_vdir[i],
-               e_vrsp_in[i],
-               e_swb_beats[i]
-               ));
-        if (e_kind[i] != 2) begin
-          int took;
-          took = cycle - e_last_fill[i] - e_wait[i];
-          if (took > max_retire) max_retire = took;
-          if (took > RETIRE_BOUND)
-            fail($sformatf(
-                 "entry %0d retires %0d cycles after its last fill beat beyond %0d cycles of imposed waits",
-                 i,
-                 cycle - e_last_fill[i],
-                 e_wait[i]
-                 ));
-        end
-        if (e_wb[i]) wb_busy[e_wb_idx[i]] = 1'b0;
-        e_valid[i] = 1'b0;
-        e_sdata_reserved[i] = 1'b0;
-        entries_used--;
-        retires++;
-      end
+      else retire_entry(i, 1'b0);
     end
+  endtask
+
+  // checks shared by a release at the completion and a retirement after it
+  task automatic retire_entry(int i, bit early);
+    logic [14:0] dir;
+    bit a, b;
+    if (!early && int'(ms_retire_set) != e_set[i])
+      fail($sformatf("entry %0d retires with set %0d", i, ms_retire_set));
+    if (e_gnt[i] && !e_gnt_issued[i]) fail($sformatf("entry %0d retires before its grant", i));
+    if (e_gnt[i] && e_gdata[i] && e_fwd_beats[i] == 1)
+      fail($sformatf("entry %0d retires in the middle of a forwarded grant", i));
+    if (!early && cmp_expected(i, dir, a, b) && !e_cmp_done[i])
+      fail($sformatf("entry %0d retires before its completion is in the array", i));
+    if (e_kind[i] != 2 && e_fill_beats[i] < 2)
+      fail($sformatf("entry %0d retires before its fill", i));
+    if (!rsp_complete(i)) fail($sformatf("entry %0d retires before its snoop responses", i));
+    if (e_wb[i] && !e_vdir[i][14] && e_vdir[i][10:3] != 0) begin
+      if (e_released[i]) shared_dirty_released++;
+      else shared_dirty_kept++;
+    end
+    if (e_wb[i] && e_vdir[i][14] && !e_released[i])
+      fail($sformatf(
+           "entry %0d retires without releasing writeback entry %0d (victim %h directory %h, responses %h, data beats %0d)",
+           i,
+           e_wb_idx[i],
+           e_vline[i],
+           e_vdir[i],
+           e_vrsp_in[i],
+           e_swb_beats[i]
+           ));
+    if (e_kind[i] != 2) begin
+      int took;
+      took = cycle - e_last_fill[i] - e_wait[i];
+      if (took > max_retire) max_retire = took;
+      if (early && took > max_early) max_early = took;
+      if (took > RETIRE_BOUND)
+        fail($sformatf(
+             "entry %0d retires %0d cycles after its last fill beat beyond %0d cycles of imposed waits",
+             i,
+             cycle - e_last_fill[i],
+             e_wait[i]
+             ));
+    end
+    if (early) early_releases++;
+    else late_retires++;
+    if (e_wb[i]) wb_busy[e_wb_idx[i]] = 1'b0;
+    e_valid[i] = 1'b0;
+    e_sdata_reserved[i] = 1'b0;
+    entries_used--;
+    retires++;
   endtask
 
   // the wait counter only starts at the last fill beat
@@ -1531,6 +1642,17 @@ module tb_miss;
   endtask
 
   int prev_busy;
+
+  // A snoop is held only while one of its targets has a grant of the bank in flight. Grants to
+  // the I/O port (source 8) never hold one.
+  task automatic check_snoop_hold();
+    bit any;
+    any = 1'b0;
+    for (int c = 0; c < 8; c++) if (sn_block_src[c] && inflight[c] > 0) any = 1'b1;
+    if (sn_block_src != 0 && !any)
+      fail($sformatf("snoop to cores %b held while none of them has a grant in flight", sn_block_src));
+    if (sn_block_src != 0 && io_grants_inflight > 0) io_hold_cycles++;
+  endtask
 
   bit directed;
 
@@ -1547,6 +1669,7 @@ module tb_miss;
       prev_busy = registered_count();
       if (!ms_maint_free) fail("maintenance entry busy without a maintenance allocation");
       step();
+      check_snoop_hold();
       clear_early_waits();
       try_allocate();
       tp_cam_line_t2 <= chance(
@@ -1775,6 +1898,7 @@ module tb_miss;
     core_percent = 30;
     credit_return_percent = 30;
     t4_percent = 15;
+    io_percent = 30;
     merge_percent = 10;
     adopt_percent = 60;
     kind_weights = '{50, 15, 35};
@@ -1799,6 +1923,12 @@ module tb_miss;
         mem_lat_max = 200;
         cmp_ready_percent = 40;
         make_pool(8, 16);
+      end
+      // grants to the I/O port (source 8) beside snoops to the cores
+      "io_grants": begin
+        kind_weights = '{25, 35, 40};
+        io_percent = 85;
+        t4_percent = 40;
       end
       "one_set": begin
         make_pool(1, 40);
@@ -1924,6 +2054,14 @@ module tb_miss;
     $display("  dirty victims held only in S: %0d released, %0d not released",
              shared_dirty_released, shared_dirty_kept);
     $display("  reads adopted by prefetch entries: %0d", adoptions);
+    $display(
+        "  %0d entries released with their completion (at most %0d cycles after the last fill beat beyond imposed waits), %0d retired after it, %0d lookups of lines held by released entries",
+        early_releases, max_early, late_retires, shadow_hits);
+    if (early_releases == 0 || shadow_hits == 0) fail("no entry was released with its completion");
+    $display("  cycles with a snoop held while a grant to the I/O port was in flight: %0d",
+             io_hold_cycles);
+    if (test == "io_grants" && io_hold_cycles == 0)
+      fail("no snoop was held while a grant to the I/O port was in flight");
     if (adoptions == 0) fail("no read was adopted by a prefetch entry");
     if (cov_sdata_forward == 0 || cov_wb_beats == 0 || cov_releases == 0 || cov_block == 0)
       fail("a snoop path was never exercised");
