@@ -278,4 +278,16 @@ module yl2_mshr_sva #(
 
 endmodule
 
-bind yl2_mshr yl2_mshr_sva #(.SETS(SETS)) u_mshr_sva (.*);
+bind yl2_mshr yl2_mshr_sva #(
+    .SETS(SETS)
+) u_mshr_sva (
+    .*,
+    .sh_valid(u_shadow.sh_valid),
+    .sh_live (u_shadow.sh_live),
+    .sh_vcam (u_shadow.sh_vcam),
+    .sh_idx  (u_shadow.sh_idx),
+    .sh_line (u_shadow.sh_line),
+    .sh_vline(u_shadow.sh_vline),
+    .sh_head (u_shadow.sh_head),
+    .sh_tail (u_shadow.sh_tail)
+);

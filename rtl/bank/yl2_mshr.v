@@ -115,9 +115,6 @@ module yl2_mshr #(
   localparam [1:0] KIND_MAINT = 2'd3;
   localparam [YL2_MSHR_W-1:0] MISS_ENTRIES = YL2_MSHRS;
   localparam [2:0] MERGE_LIMIT = YL2_MERGE_MAX;
-  // one place per entry of the tagpipe's completion write queue
-  localparam SHADOWS = 4;
-  localparam SH_W = 2;
 
   input clk;
   input rst_n;
@@ -461,43 +458,19 @@ module yl2_mshr #(
   end
 
   // completions of released entries, in write queue order
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SHADOWS-1:0] sh_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [SHADOWS-1:0] sh_live;
-  reg [SHADOWS-1:0] sh_vcam;
-  reg [YL2_MSHR_W-1:0] sh_idx[0:SHADOWS-1];
-  reg [YL2_LINE_W-1:0] sh_line[0:SHADOWS-1];
-  reg [YL2_LINE_W-1:0] sh_vline[0:SHADOWS-1];
-  reg [SW-1:0] sh_set[0:SHADOWS-1];
-  reg [YL2_WAY_W-1:0] sh_way[0:SHADOWS-1];
-  reg [SH_W-1:0] sh_head;
-  reg [SH_W-1:0] sh_tail;
-
-  reg [SHADOWS-1:0] sh_line_hit;
-  reg [SHADOWS-1:0] sh_victim_hit;
-  reg [YL2_WAYS-1:0] sh_ways;
-  reg [YL2_MSHR_W-1:0] sh_cam_idx;
-
-  always @(*) begin : shadow_lookup
-    integer p;
-
-    sh_ways = {YL2_WAYS{1'b0}};
-    sh_cam_idx = {YL2_MSHR_W{1'b0}};
-    for (p = 0; p < SHADOWS; p = p + 1) begin
-      sh_line_hit[p] = sh_live[p] && sh_line[p] == tp_cam_line_t2;
-      sh_victim_hit[p] = sh_live[p] && sh_vcam[p] && sh_vline[p] == tp_cam_line_t2;
-      if (sh_line_hit[p] || sh_victim_hit[p]) sh_cam_idx = sh_cam_idx | sh_idx[p];
-      if (sh_live[p] && sh_set[p] == tp_cam_set_t2) sh_ways[sh_way[p]] = 1'b1;
-    end
-  end
-
-  wire sh_hit = |(sh_line_hit | sh_victim_hit);
+  wire sh_hit;
+  wire sh_victim;
+  wire [YL2_MSHR_W-1:0] sh_cam_idx;
+  wire [YL2_WAYS-1:0] sh_ways;
+  wire sh_head_live;
+  wire [YL2_MSHR_W-1:0] sh_head_idx;
+  wire [SW-1:0] sh_head_set;
+  wire cmp_push;
+  wire early_release;
 
   assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit) || sh_hit;
   assign ms_cam_idx_t2 = cam_idx | sh_cam_idx;
-  assign ms_cam_victim_t2 = |cam_victim_hit || |sh_victim_hit;
+  assign ms_cam_victim_t2 = |cam_victim_hit || sh_victim;
   assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit) && !sh_hit;
   assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit) && !sh_hit;
   assign ms_set_ways_t2 = set_ways | sh_ways;
@@ -725,10 +698,35 @@ module yl2_mshr #(
     end
   end
 
-  wire cmp_push = cmp_valid_q && tp_cmp_ready;
-  wire early_release = cmp_push && early_ok[cmp_idx_q];
+  assign cmp_push = cmp_valid_q && tp_cmp_ready;
+  assign early_release = cmp_push && early_ok[cmp_idx_q];
   wire sh_pop = tp_cmp_done_valid;
-  wire sh_pulse = sh_pop && sh_live[sh_head];
+  wire sh_pulse = sh_pop && sh_head_live;
+
+  yl2_mshr_shadow #(
+      .SETS(SETS)
+  ) u_shadow (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (cmp_push),
+      .push_live    (early_release),
+      .push_idx     (cmp_idx_q),
+      .push_line    (ent_line[cmp_idx_q]),
+      .push_vline   (ent_vline[cmp_idx_q]),
+      .push_vcam    (vcam_q[cmp_idx_q]),
+      .push_set     (ent_set[cmp_idx_q]),
+      .push_way     (ent_way[cmp_idx_q]),
+      .pop_valid    (sh_pop),
+      .cam_line_t2  (tp_cam_line_t2),
+      .cam_set_t2   (tp_cam_set_t2),
+      .cam_hit_t2   (sh_hit),
+      .cam_victim_t2(sh_victim),
+      .cam_idx_t2   (sh_cam_idx),
+      .set_ways_t2  (sh_ways),
+      .head_live    (sh_head_live),
+      .head_idx     (sh_head_idx),
+      .head_set     (sh_head_set)
+  );
 
   // releases and retirement need no handshake, so the lowest index goes first
   reg rls_any;
@@ -758,14 +756,14 @@ module yl2_mshr #(
 
     // the wake of a shadow goes first, a late retirement waits a cycle
     ms_retire_valid = sh_pulse || retire_any;
-    ms_retire_idx = sh_pulse ? sh_idx[sh_head] : retire_gidx;
+    ms_retire_idx   = sh_pulse ? sh_head_idx : retire_gidx;
     for (e = 0; e < N; e = e + 1) begin
       rls_grant[e] = rls_any && rls_gidx == e[YL2_MSHR_W-1:0];
       retire_grant[e] = !sh_pulse && retire_any && retire_gidx == e[YL2_MSHR_W-1:0];
     end
   end
 
-  assign ms_retire_set = sh_pulse ? sh_set[sh_head] : ent_set[retire_gidx];
+  assign ms_retire_set = sh_pulse ? sh_head_set : ent_set[retire_gidx];
 
   // output registers
   reg [YL2_MSHR_W-1:0] snp_idx_q;
@@ -979,7 +977,8 @@ module yl2_mshr #(
           vcam_q[e] <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
           ent_mcnt[e] <= 3'd0;
         end else begin
-          if (retire_grant[e] || (early_release && cmp_idx_q == e[YL2_MSHR_W-1:0])) act_q[e] <= 1'b0;
+          if (retire_grant[e] || (early_release && cmp_idx_q == e[YL2_MSHR_W-1:0]))
+            act_q[e] <= 1'b0;
           if (tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]) begin
             ent_mcnt[e] <= ent_mcnt[e] + 3'd1;
             if (tp_merge_adopt_t3) gnt_q[e] <= 1'b1;
@@ -1014,44 +1013,12 @@ module yl2_mshr #(
 
           // completion
           if (cmp_load && cmp_grant[e]) cmp_sent_q[e] <= 1'b1;
-          if (sh_pop && !sh_live[sh_head] && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
+          if (sh_pop && !sh_head_live && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
             cmp_done_q[e] <= 1'b1;
             vcam_q[e] <= 1'b0;
           end
         end
       end
-    end
-  end
-
-  // completion shadow
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_valid <= {SHADOWS{1'b0}};
-      sh_live  <= {SHADOWS{1'b0}};
-      sh_head  <= {SH_W{1'b0}};
-      sh_tail  <= {SH_W{1'b0}};
-    end else begin
-      if (sh_pop) begin
-        sh_valid[sh_head] <= 1'b0;
-        sh_live[sh_head]  <= 1'b0;
-        sh_head           <= sh_head + 1'b1;
-      end
-      if (cmp_push) begin
-        sh_valid[sh_tail] <= 1'b1;
-        sh_live[sh_tail]  <= early_release;
-        sh_tail           <= sh_tail + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmp_push) begin
-      sh_idx[sh_tail]   <= cmp_idx_q;
-      sh_line[sh_tail]  <= ent_line[cmp_idx_q];
-      sh_vline[sh_tail] <= ent_vline[cmp_idx_q];
-      sh_vcam[sh_tail]  <= vcam_q[cmp_idx_q];
-      sh_set[sh_tail]   <= ent_set[cmp_idx_q];
-      sh_way[sh_tail]   <= ent_way[cmp_idx_q];
     end
   end
 
