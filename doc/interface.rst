@@ -291,11 +291,11 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
 
    * - item
      - limit
-   * - read transactions open (from the oldest AR whose last R beat has not
-       been taken to the newest AR accepted)
+   * - read transactions open (each from its AR handshake to the handshake
+       of its last R beat)
      - 8, over all IDs and for any one ID
-   * - write transactions open (from the oldest AW whose B has not been taken
-       to the newest AW accepted)
+   * - write transactions open (each from its AW handshake to the handshake
+       of its B)
      - 8, over all IDs and for any one ID
    * - read line requests in flight
      - 16, bounded by the reorder storage of 16 lines
@@ -306,12 +306,16 @@ sending ``awvalid``. Read data of different transactions is never interleaved.
    * - requests to one line in flight
      - 1. A later request to the line waits until the first one is granted.
 
-``arready`` and ``awready`` are low while eight transactions of their kind are
-open. A read starts on R once the data of its first line is in the port and
-every earlier read of the same ID has been returned, so a read can be returned
-ahead of an older read of another ID whose data is not yet in. Once started, a
-read returns all its beats before any other read, waiting for the data of its
-later lines where needed. A B response is sent once the burst's line requests
+After initialization, ``arready`` and ``awready`` are low exactly while eight
+transactions of their kind are open. A transaction stops counting in the cycle
+after the handshake of its last R beat or of its B. A read starts on R once the
+line beat holding its first transfer is in the port and every earlier read of
+the same ID has been returned, so a read can be returned ahead of an older read
+of another ID whose data is not yet in. Once started, a read returns all its
+beats before any other read, waiting for the data of its later lines where
+needed. When the next read's data is in and R is not stalled, its first beat
+follows the last beat of the read before it in the next cycle, also when both
+reads have the same ID. A B response is sent once the burst's line requests
 have been granted and every earlier write of the same ID has been answered, so
 a write can be answered ahead of an older write of another ID.
 
