@@ -290,3 +290,116 @@ module yl2_iop_sva (
 endmodule
 
 bind yl2_iop yl2_iop_sva u_iop_sva (.*);
+
+module yl2_iop_table_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        accept,
+    input logic [2:0]  accept_index,
+    input logic        release_valid,
+    input logic [2:0]  release_index,
+    input logic [7:0]  txn_valid,
+    input logic [63:0] txn_older
+);
+
+  localparam int TXNS = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  taken_entry_free :
+  assert property (accept |-> !txn_valid[accept_index]);
+  released_entry_used :
+  assert property (release_valid |-> txn_valid[release_index]);
+
+  // any two entries in use are ordered one way
+  for (genvar t = 0; t < TXNS; t++) begin : gen_row
+    not_older_than_itself :
+    assert property (txn_valid[t] |-> !txn_older[t*TXNS+t]);
+    for (genvar u = t + 1; u < TXNS; u++) begin : gen_pair
+      ages_ordered :
+      assert property (txn_valid[t] && txn_valid[u] |-> txn_older[t*TXNS+u] != txn_older[u*TXNS+t]);
+    end
+  end
+
+endmodule
+
+module yl2_iop_walk_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       walk_valid,
+    input logic [2:0] walk_index,
+    input logic [7:0] waiting,
+    input logic [7:0] txn_valid,
+    input logic [63:0] txn_older
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the splitter and the W walker hold the oldest transaction they have not finished
+  walk_held_when_waiting :
+  assert property (walk_valid == (waiting != 8'd0));
+  walk_on_oldest :
+  assert property (walk_valid |-> waiting[walk_index] && txn_valid[walk_index] &&
+      (waiting & txn_older[walk_index*8+:8]) == 8'd0);
+
+endmodule
+
+bind yl2_iop_table yl2_iop_table_sva u_iop_table_sva (.*);
+
+bind yl2_iop_rd yl2_iop_walk_sva u_iop_split_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .walk_valid(split_valid_q),
+    .walk_index(split_index_q),
+    .waiting   (txn_unsplit_q),
+    .txn_valid (txn_valid),
+    .txn_older (txn_older)
+);
+
+bind yl2_iop_wr yl2_iop_walk_sva u_iop_walk_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .walk_valid(walk_valid_q),
+    .walk_index(walk_index_q),
+    .waiting   (txn_valid & ~txn_walked_q),
+    .txn_valid (txn_valid),
+    .txn_older (txn_older)
+);
+
+module yl2_iop_rd_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        r_done,
+    input logic [2:0]  out_txn,
+    input logic [7:0]  txn_valid,
+    input logic [7:0]  txn_unsplit_q,
+    input logic [7:0]  txn_walked_q,
+    input logic        r_has,
+    input logic        r_illegal,
+    input logic        r_end,
+    input logic        r_last,
+    input logic        r_both_ready,
+    input logic [3:0]  r_slot,
+    input logic [15:0] slot_linked_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // an entry is given back only once it has been split and walked
+  released_when_finished :
+  assert property (r_done |-> txn_valid[out_txn] && !txn_unsplit_q[out_txn] && txn_walked_q[out_txn]);
+
+  // The walker reaches the end of a run with its grant in at least two cycles after the
+  // splitter pushed that run and moved on, so the wait for the next run's slot link never holds it.
+  link_in_time :
+  assert property (r_has && !r_illegal && r_end && !r_last && r_both_ready |-> slot_linked_q[r_slot]);
+
+endmodule
+
+bind yl2_iop_rd yl2_iop_rd_sva u_iop_rd_sva (.*);

@@ -30,18 +30,19 @@ module yl2_iop_rd (
 );
 
   `include "yl2_defs.vh"
+  `include "yl2_iop_func.vh"
 
   localparam ID_W = 4;
   localparam LEN_W = 8;
-  localparam TXNS = 8;
-  localparam TXN_W = 3;
+  localparam TXNS = YL2_IOP_TXNS;
+  localparam TXN_W = YL2_IOP_TXN_W;
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
   localparam OUT_W = TXN_W + ID_W + YL2_DATA_W + 2 + 1;
   localparam [2:0] OUT_DEPTH = 3'd3;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [TXN_W:0] TXN_ONE = 1;
+  localparam [TXNS-1:0] TXN_ONE = 1;
   localparam [LEN_W-1:0] LEN_ONE = 1;
 
   input clk;
@@ -79,10 +80,9 @@ module yl2_iop_rd (
   input fail_valid;
   input [SLOT_W-1:0] fail_slot;
 
-  // transaction table, entered at the tail, split in order, freed in order at the head
-  wire [TXN_W:0] tail;
-  reg [TXN_W:0] split_q;
-  reg [TXN_W:0] head_q;
+  // transaction table, split in AR order and freed when rlast is taken
+  wire [TXNS-1:0] txn_valid;
+  wire [TXNS*TXNS-1:0] txn_older;
   wire [TXNS*ID_W-1:0] txn_id;
   wire [TXNS*YL2_ADDR_W-1:0] txn_addr;
   wire [TXNS*LEN_W-1:0] txn_len;
@@ -90,6 +90,9 @@ module yl2_iop_rd (
   wire [TXNS*2-1:0] txn_burst;
   wire [TXNS-1:0] txn_illegal;
   wire ar_transfer;
+  wire [TXN_W-1:0] ar_index;
+  wire r_done;
+  wire [TXN_W-1:0] out_txn;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire ar_illegal;
@@ -109,10 +112,13 @@ module yl2_iop_rd (
       .ax_valid      (s_axi_arvalid),
       .ax_ready      (s_axi_arready),
       .full          (table_full),
-      .head          (head_q),
-      .tail          (tail),
       .accept        (ar_transfer),
+      .accept_index  (ar_index),
       .accept_illegal(ar_illegal),
+      .release_valid (r_done),
+      .release_index (out_txn),
+      .txn_valid     (txn_valid),
+      .txn_older     (txn_older),
       .txn_id        (txn_id),
       .txn_addr      (txn_addr),
       .txn_len       (txn_len),
@@ -120,11 +126,6 @@ module yl2_iop_rd (
       .txn_burst     (txn_burst),
       .txn_illegal   (txn_illegal)
   );
-
-  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
-  wire [TXN_W-1:0] tail_index = tail[TXN_W-1:0];
-  wire [TXN_W:0] open_count = tail - head_q;
-  wire [TXN_W:0] split_count = split_q - head_q;
 
   // reorder slots, one line each, taken lowest first by the splitter and freed by R
   reg [SLOTS-1:0] slot_used_q;
@@ -147,20 +148,22 @@ module yl2_iop_rd (
     end
   end
 
-  // splitter, one beat a cycle
-  wire [TXN_W-1:0] split_index = split_q[TXN_W-1:0];
+  // splitter, one beat a cycle, on the oldest transaction not yet split
+  reg split_valid_q;
+  reg [TXN_W-1:0] split_index_q;
+  reg [TXNS-1:0] txn_unsplit_q;
   reg split_mid_q;
   reg [11:0] split_addr_q;
   reg [LEN_W-1:0] split_left_q;
   reg split_start_q;
   reg [SLOT_W-1:0] split_slot_q;
-  wire split_has = split_q != tail;
-  wire [YL2_ADDR_W-1:0] split_base = txn_addr[split_index*YL2_ADDR_W+:YL2_ADDR_W];
-  wire [LEN_W-1:0] split_len = txn_len[split_index*LEN_W+:LEN_W];
+  wire split_has = split_valid_q;
+  wire [YL2_ADDR_W-1:0] split_base = txn_addr[split_index_q*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] split_len = txn_len[split_index_q*LEN_W+:LEN_W];
   wire [11:0] split_addr = split_mid_q ? split_addr_q : split_base[11:0];
   wire [LEN_W-1:0] split_left = split_mid_q ? split_left_q : split_len;
   wire split_start = split_mid_q ? split_start_q : 1'b1;
-  wire split_illegal = txn_illegal[split_index];
+  wire split_illegal = txn_illegal[split_index_q];
   wire [11:0] split_next;
   wire [31:0] split_lanes;
   wire split_last = split_left == {LEN_W{1'b0}};
@@ -169,11 +172,34 @@ module yl2_iop_rd (
   wire rq_in_ready;
   wire split_go = split_has && (split_illegal || !split_alloc || (slot_free && rq_in_ready));
   wire split_push = split_go && split_alloc;
+  wire split_finish = split_go && (split_illegal || split_last);
+  wire [TXNS-1:0] split_onehot = split_valid_q ? (TXN_ONE << split_index_q) : {TXNS{1'b0}};
+  wire [TXNS-1:0] split_oldest = iop_oldest(txn_unsplit_q & ~split_onehot, txn_older);
+  wire [TXNS-1:0] ar_onehot = ar_transfer ? (TXN_ONE << ar_index) : {TXNS{1'b0}};
+
+  // a new transaction is younger than every one waiting, so it is taken only when none waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+      split_index_q <= {TXN_W{1'b0}};
+    end else if (!split_valid_q || split_finish) begin
+      split_valid_q <= (|split_oldest) || ar_transfer;
+      split_index_q <= (|split_oldest) ? iop_index(split_oldest) : ar_index;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txn_unsplit_q <= {TXNS{1'b0}};
+    end else begin
+      txn_unsplit_q <= (txn_unsplit_q & ~(split_finish ? split_onehot : {TXNS{1'b0}})) | ar_onehot;
+    end
+  end
 
   yl2_iop_beat u_split_beat (
       .addr     (split_addr),
-      .size     (txn_size[split_index*3+:3]),
-      .burst    (txn_burst[split_index*2+:2]),
+      .size     (txn_size[split_index_q*3+:3]),
+      .burst    (txn_burst[split_index_q*2+:2]),
       .len      (split_len),
       .next_addr(split_next),
       .lanes    (split_lanes)
@@ -181,7 +207,6 @@ module yl2_iop_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_q       <= {TXN_W + 1{1'b0}};
       split_mid_q   <= 1'b0;
       split_addr_q  <= 12'd0;
       split_left_q  <= {LEN_W{1'b0}};
@@ -189,7 +214,6 @@ module yl2_iop_rd (
       split_slot_q  <= {SLOT_W{1'b0}};
     end else if (split_go) begin
       if (split_illegal || split_last) begin
-        split_q     <= split_q + TXN_ONE;
         split_mid_q <= 1'b0;
       end else begin
         split_mid_q   <= 1'b1;
@@ -203,7 +227,7 @@ module yl2_iop_rd (
 
   // each run points to the slot of the next run of its transaction
   always @(posedge clk) begin
-    if (split_push && !split_mid_q) first_slot_q[split_index] <= slot_pick;
+    if (split_push && !split_mid_q) first_slot_q[split_index_q] <= slot_pick;
     if (split_push && split_mid_q) slot_next_q[split_slot_q] <= slot_pick;
   end
 
@@ -348,7 +372,6 @@ module yl2_iop_rd (
 
   wire out_in_ready;
   wire [1:0] out_resp = pend_error_q ? RESP_SLVERR : RESP_OKAY;
-  wire [TXN_W-1:0] out_txn;
 
   yl2_fifo #(
       .WIDTH(OUT_W),
@@ -365,13 +388,17 @@ module yl2_iop_rd (
       .count    (out_count)
   );
 
-  wire r_done = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign r_done = s_axi_rvalid && s_axi_rready && s_axi_rlast;
 
   // transaction state and the choice of the next transaction for R
-  reg [TXNS-1:0] txn_walked_q;
-  reg [TXNS-1:0] txn_done_q;
-  wire [TXNS-1:0] txn_pending;
+  reg  [TXNS-1:0] txn_walked_q;
+  wire [TXNS-1:0] txn_pending = txn_valid & ~txn_walked_q;
+  wire [TXNS-1:0] txn_taken;
   wire [TXNS-1:0] txn_eligible;
+
+  // The transaction on the walker is walked to its end before any other, so a later one,
+  // even of its ID, may be chosen behind it. That removes the idle cycle between two reads.
+  wire [TXNS-1:0] txn_waiting = txn_pending & ~txn_taken;
 
   genvar t;
   genvar u;
@@ -379,79 +406,49 @@ module yl2_iop_rd (
     for (t = 0; t < TXNS; t = t + 1) begin : gen_txn
       localparam [TXN_W-1:0] TXN_ID = t;
 
-      wire [TXN_W-1:0] age = TXN_ID - head_index;
-      wire in_table = {1'b0, age} < open_count;
-      wire split_done = {1'b0, age} < split_count;
-      wire splitting = (split_index == TXN_ID) && split_mid_q;
+      wire [TXNS-1:0] older = txn_older[t*TXNS+:TXNS];
+      wire split_done = txn_valid[t] && !txn_unsplit_q[t];
+      wire splitting = split_valid_q && (split_index_q == TXN_ID) && split_mid_q;
       wire [SLOT_W-1:0] first_slot = first_slot_q[t];
-      wire first_ready = txn_illegal[t] || (beat0_ready_q[first_slot] && beat1_ready_q[first_slot]);
-      wire taken = (r_mid_q || r_start) && (r_index == TXN_ID);
-      wire [TXNS-1:0] older_pending;
-      wire [TXNS-1:0] older_same_id;
+      wire first_upper = txn_addr[t*YL2_ADDR_W+5];
+      wire first_ready = txn_illegal[t] ||
+          (first_upper ? beat1_ready_q[first_slot] : beat0_ready_q[first_slot]);
+      wire [TXNS-1:0] same_id;
 
-      for (u = 0; u < TXNS; u = u + 1) begin : gen_older
-        localparam [TXN_W-1:0] OTHER_ID = u;
-        wire [TXN_W-1:0] other_age = OTHER_ID - head_index;
-
-        assign older_pending[u] = (u != t) && txn_pending[u] && (other_age < age);
-        assign older_same_id[u] = older_pending[u] &&
-            (txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W]);
+      for (u = 0; u < TXNS; u = u + 1) begin : gen_same_id
+        assign same_id[u] = txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W];
       end
 
-      assign txn_pending[t] = in_table && !txn_walked_q[t];
+      assign txn_taken[t] = (r_mid_q || r_start) && (r_index == TXN_ID);
 
       // A transaction still being split may only go first when nothing older waits, because
       // the slots for its later runs are freed by nothing else.
-      assign txn_eligible[t] = txn_pending[t] && !taken && first_ready && !(|older_same_id) &&
-          (split_done || (splitting && !(|older_pending)));
+      assign txn_eligible[t] = txn_waiting[t] && first_ready &&
+          !(|(txn_waiting & older & same_id)) &&
+          (split_done || (splitting && !(|(txn_waiting & older))));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           txn_walked_q[t] <= 1'b0;
-          txn_done_q[t]   <= 1'b0;
-        end else if (ar_transfer && (tail_index == TXN_ID)) begin
+        end else if (ar_transfer && (ar_index == TXN_ID)) begin
           txn_walked_q[t] <= 1'b0;
-          txn_done_q[t]   <= 1'b0;
-        end else begin
-          if (r_go && r_last && (r_index == TXN_ID)) txn_walked_q[t] <= 1'b1;
-          if (r_done && (out_txn == TXN_ID)) txn_done_q[t] <= 1'b1;
+        end else if (r_go && r_last && (r_index == TXN_ID)) begin
+          txn_walked_q[t] <= 1'b1;
         end
       end
     end
   endgenerate
 
   // oldest eligible transaction, registered for the next cycle
-  reg next_found;
-  reg [TXN_W-1:0] next_pick;
-  integer n;
-  always @(*) begin
-    next_found = 1'b0;
-    next_pick  = head_index;
-    for (n = TXNS - 1; n >= 0; n = n - 1) begin
-      if (txn_eligible[head_index+n[TXN_W-1:0]]) begin
-        next_found = 1'b1;
-        next_pick  = head_index + n[TXN_W-1:0];
-      end
-    end
-  end
+  wire [TXNS-1:0] next_onehot = iop_oldest(txn_eligible, txn_older);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= 1'b0;
       next_txn_q   <= {TXN_W{1'b0}};
     end else begin
-      next_valid_q <= next_found;
-      next_txn_q   <= next_pick;
-    end
-  end
-
-  // An entry is freed once its rlast has been taken, not when the walker passes it, because up
-  // to three beats still wait in the output queue and the open count is the master's.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= {TXN_W + 1{1'b0}};
-    end else if ((head_q != split_q) && txn_done_q[head_index]) begin
-      head_q <= head_q + TXN_ONE;
+      next_valid_q <= |txn_eligible;
+      next_txn_q   <= iop_index(next_onehot);
     end
   end
 

@@ -9,10 +9,13 @@ module yl2_iop_table (
     ax_valid,
     ax_ready,
     full,
-    head,
-    tail,
     accept,
+    accept_index,
     accept_illegal,
+    release_valid,
+    release_index,
+    txn_valid,
+    txn_older,
     txn_id,
     txn_addr,
     txn_len,
@@ -22,12 +25,13 @@ module yl2_iop_table (
 );
 
   `include "yl2_defs.vh"
+  `include "yl2_iop_func.vh"
 
   localparam ID_W = 4;
   localparam LEN_W = 8;
-  localparam TXNS = 8;
-  localparam TXN_W = 3;
-  localparam [TXN_W:0] TXN_ONE = 1;
+  localparam TXNS = YL2_IOP_TXNS;
+  localparam TXN_W = YL2_IOP_TXN_W;
+  localparam [TXNS-1:0] TXN_ONE = 1;
 
   input clk;
   input rst_n;
@@ -42,13 +46,16 @@ module yl2_iop_table (
   input ax_ready;
   output full;
 
-  // ring pointers, the head kept by the user
-  input [TXN_W:0] head;
-  output reg [TXN_W:0] tail;
+  // entry taken at the handshake and given back by the user
   output accept;
+  output [TXN_W-1:0] accept_index;
   output accept_illegal;
+  input release_valid;
+  input [TXN_W-1:0] release_index;
 
   // entries, flattened by index
+  output reg [TXNS-1:0] txn_valid;
+  output [TXNS*TXNS-1:0] txn_older;
   output [TXNS*ID_W-1:0] txn_id;
   output [TXNS*YL2_ADDR_W-1:0] txn_addr;
   output [TXNS*LEN_W-1:0] txn_len;
@@ -61,11 +68,16 @@ module yl2_iop_table (
   reg [LEN_W-1:0] len_q[0:TXNS-1];
   reg [2:0] size_q[0:TXNS-1];
   reg [1:0] burst_q[0:TXNS-1];
+  reg [TXNS-1:0] older_q[0:TXNS-1];
 
-  wire [TXN_W-1:0] tail_index = tail[TXN_W-1:0];
+  // lowest free entry
+  wire [TXNS-1:0] free = ~txn_valid;
+  wire [TXNS-1:0] accept_onehot = free & (~free + TXN_ONE);
+  wire [TXNS-1:0] release_onehot = release_valid ? (TXN_ONE << release_index) : {TXNS{1'b0}};
 
-  assign full   = (tail[TXN_W] != head[TXN_W]) && (tail_index == head[TXN_W-1:0]);
+  assign full = &txn_valid;
   assign accept = ax_valid && ax_ready;
+  assign accept_index = iop_index(accept_onehot);
 
   yl2_iop_check u_check (
       .addr   (ax_addr[11:0]),
@@ -77,27 +89,39 @@ module yl2_iop_table (
 
   always @(posedge clk) begin
     if (accept) begin
-      id_q[tail_index]    <= ax_id;
-      addr_q[tail_index]  <= ax_addr;
-      len_q[tail_index]   <= ax_len;
-      size_q[tail_index]  <= ax_size;
-      burst_q[tail_index] <= ax_burst;
+      id_q[accept_index]    <= ax_id;
+      addr_q[accept_index]  <= ax_addr;
+      len_q[accept_index]   <= ax_len;
+      size_q[accept_index]  <= ax_size;
+      burst_q[accept_index] <= ax_burst;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail        <= {TXN_W + 1{1'b0}};
+      txn_valid   <= {TXNS{1'b0}};
       txn_illegal <= {TXNS{1'b0}};
-    end else if (accept) begin
-      tail                    <= tail + TXN_ONE;
-      txn_illegal[tail_index] <= accept_illegal;
+    end else begin
+      txn_valid <= (txn_valid & ~release_onehot) | (accept ? accept_onehot : {TXNS{1'b0}});
+      if (accept) txn_illegal[accept_index] <= accept_illegal;
     end
   end
 
+  // age matrix, a new entry is younger than every entry still in use
   genvar t;
   generate
-    for (t = 0; t < TXNS; t = t + 1) begin : gen_out
+    for (t = 0; t < TXNS; t = t + 1) begin : gen_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          older_q[t] <= {TXNS{1'b0}};
+        end else if (accept && accept_onehot[t]) begin
+          older_q[t] <= txn_valid & ~release_onehot;
+        end else if (accept) begin
+          older_q[t] <= older_q[t] & ~accept_onehot;
+        end
+      end
+
+      assign txn_older[t*TXNS+:TXNS] = older_q[t];
       assign txn_id[t*ID_W+:ID_W] = id_q[t];
       assign txn_addr[t*YL2_ADDR_W+:YL2_ADDR_W] = addr_q[t];
       assign txn_len[t*LEN_W+:LEN_W] = len_q[t];

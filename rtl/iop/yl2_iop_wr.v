@@ -30,16 +30,17 @@ module yl2_iop_wr (
 );
 
   `include "yl2_defs.vh"
+  `include "yl2_iop_func.vh"
 
   localparam ID_W = 4;
   localparam LEN_W = 8;
-  localparam TXNS = 8;
-  localparam TXN_W = 3;
+  localparam TXNS = YL2_IOP_TXNS;
+  localparam TXN_W = YL2_IOP_TXN_W;
   localparam COUNT_W = 7;
   localparam WQ_W = YL2_LINE_W + YL2_LINE_DATA_W + YL2_LINE_STRB_W + TXN_W;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [TXN_W:0] TXN_ONE = 1;
+  localparam [TXNS-1:0] TXN_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [LEN_W-1:0] LEN_ONE = 1;
 
@@ -78,10 +79,9 @@ module yl2_iop_wr (
   input [TXN_W-1:0] done_txn;
   input done_error;
 
-  // transaction table, entered at the tail, walked by W, freed in order at the head
-  wire [TXN_W:0] tail;
-  reg [TXN_W:0] walk_q;
-  reg [TXN_W:0] head_q;
+  // transaction table, walked by W in AW order and freed when B is taken
+  wire [TXNS-1:0] txn_valid;
+  wire [TXNS*TXNS-1:0] txn_older;
   wire [TXNS*ID_W-1:0] txn_id;
   wire [TXNS*YL2_ADDR_W-1:0] txn_addr;
   wire [TXNS*LEN_W-1:0] txn_len;
@@ -91,8 +91,11 @@ module yl2_iop_wr (
   reg [TXNS-1:0] txn_error_q;
   reg [COUNT_W-1:0] txn_pending_q[0:TXNS-1];
   wire aw_transfer;
+  wire [TXN_W-1:0] aw_index;
   wire aw_illegal;
   wire table_full;
+  wire b_transfer = s_axi_bvalid && s_axi_bready;
+  reg [TXN_W-1:0] b_txn_q;
 
   assign s_axi_awready = init_done && !table_full;
 
@@ -107,10 +110,13 @@ module yl2_iop_wr (
       .ax_valid      (s_axi_awvalid),
       .ax_ready      (s_axi_awready),
       .full          (table_full),
-      .head          (head_q),
-      .tail          (tail),
       .accept        (aw_transfer),
+      .accept_index  (aw_index),
       .accept_illegal(aw_illegal),
+      .release_valid (b_transfer),
+      .release_index (b_txn_q),
+      .txn_valid     (txn_valid),
+      .txn_older     (txn_older),
       .txn_id        (txn_id),
       .txn_addr      (txn_addr),
       .txn_len       (txn_len),
@@ -119,19 +125,21 @@ module yl2_iop_wr (
       .txn_illegal   (txn_illegal)
   );
 
-  // W walker, one beat a cycle
-  wire [TXN_W-1:0] walk_index = walk_q[TXN_W-1:0];
+  // W walker, one beat a cycle, on the oldest transaction not yet walked
+  reg walk_valid_q;
+  reg [TXN_W-1:0] walk_index_q;
+  reg [TXNS-1:0] txn_walked_q;
   reg w_mid_q;
   reg [11:0] w_addr_q;
   reg [LEN_W-1:0] w_left_q;
   reg [YL2_LINE_DATA_W-1:0] stage_data_q;
   reg [YL2_LINE_STRB_W-1:0] stage_mask_q;
-  wire w_has = walk_q != tail;
-  wire [YL2_ADDR_W-1:0] w_base = txn_addr[walk_index*YL2_ADDR_W+:YL2_ADDR_W];
-  wire [LEN_W-1:0] w_len = txn_len[walk_index*LEN_W+:LEN_W];
+  wire w_has = walk_valid_q;
+  wire [YL2_ADDR_W-1:0] w_base = txn_addr[walk_index_q*YL2_ADDR_W+:YL2_ADDR_W];
+  wire [LEN_W-1:0] w_len = txn_len[walk_index_q*LEN_W+:LEN_W];
   wire [11:0] w_addr = w_mid_q ? w_addr_q : w_base[11:0];
   wire [LEN_W-1:0] w_left = w_mid_q ? w_left_q : w_len;
-  wire w_illegal = txn_illegal[walk_index];
+  wire w_illegal = txn_illegal[walk_index_q];
   wire [11:0] w_next;
   wire [31:0] w_lanes;
   wire w_last = w_left == {LEN_W{1'b0}};
@@ -146,11 +154,25 @@ module yl2_iop_wr (
 
   wire w_transfer = s_axi_wvalid && s_axi_wready;
   wire w_push = w_transfer && w_push_needed;
+  wire w_finish = w_transfer && w_last;
+  wire [TXNS-1:0] walk_onehot = walk_valid_q ? (TXN_ONE << walk_index_q) : {TXNS{1'b0}};
+  wire [TXNS-1:0] walk_oldest = iop_oldest(txn_valid & ~txn_walked_q & ~walk_onehot, txn_older);
+
+  // a new transaction is younger than every one waiting, so it is taken only when none waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_q <= 1'b0;
+      walk_index_q <= {TXN_W{1'b0}};
+    end else if (!walk_valid_q || w_finish) begin
+      walk_valid_q <= (|walk_oldest) || aw_transfer;
+      walk_index_q <= (|walk_oldest) ? iop_index(walk_oldest) : aw_index;
+    end
+  end
 
   yl2_iop_beat u_w_beat (
       .addr     (w_addr),
-      .size     (txn_size[walk_index*3+:3]),
-      .burst    (txn_burst[walk_index*2+:2]),
+      .size     (txn_size[walk_index_q*3+:3]),
+      .burst    (txn_burst[walk_index_q*2+:2]),
       .len      (w_len),
       .next_addr(w_next),
       .lanes    (w_lanes)
@@ -179,14 +201,12 @@ module yl2_iop_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_q       <= {TXN_W + 1{1'b0}};
       w_mid_q      <= 1'b0;
       w_addr_q     <= 12'd0;
       w_left_q     <= {LEN_W{1'b0}};
       stage_mask_q <= {YL2_LINE_STRB_W{1'b0}};
     end else if (w_transfer) begin
       if (w_last) begin
-        walk_q  <= walk_q + TXN_ONE;
         w_mid_q <= 1'b0;
       end else begin
         w_mid_q  <= 1'b1;
@@ -209,7 +229,7 @@ module yl2_iop_wr (
       .rst_n    (rst_n),
       .in_valid (w_push),
       .in_ready (wq_in_ready),
-      .in_data  ({w_base[YL2_ADDR_W-1:12], w_addr[11:6], merged_data, merged_mask, walk_index}),
+      .in_data  ({w_base[YL2_ADDR_W-1:12], w_addr[11:6], merged_data, merged_mask, walk_index_q}),
       .out_valid(wq_valid),
       .out_ready(wq_ready),
       .out_data ({wq_line, wq_data, wq_mask, wq_txn}),
@@ -217,16 +237,12 @@ module yl2_iop_wr (
   );
 
   // lines not yet granted, walk and response state of each transaction
-  wire [TXN_W-1:0] head_index = head_q[TXN_W-1:0];
-  reg [TXNS-1:0] txn_open_q;
   reg [TXNS-1:0] txn_answered_q;
-  reg [TXNS-1:0] txn_walked_q;
+  wire [TXNS-1:0] txn_unanswered = txn_valid & ~txn_answered_q;
   wire [TXNS-1:0] txn_eligible;
-  reg [TXN_W-1:0] b_pick;
-  reg b_found;
-  reg [TXN_W-1:0] b_txn_q;
-  wire b_transfer = s_axi_bvalid && s_axi_bready;
-  wire b_load = b_found && (!s_axi_bvalid || s_axi_bready);
+  wire b_load = (|txn_eligible) && (!s_axi_bvalid || s_axi_bready);
+  wire [TXNS-1:0] b_onehot = iop_oldest(txn_eligible, txn_older);
+  wire [TXN_W-1:0] b_pick = iop_index(b_onehot);
 
   genvar t;
   genvar u;
@@ -234,38 +250,31 @@ module yl2_iop_wr (
     for (t = 0; t < TXNS; t = t + 1) begin : gen_txn
       localparam [TXN_W-1:0] TXN_ID = t;
 
-      wire open_here = aw_transfer && (tail[TXN_W-1:0] == TXN_ID);
-      wire push_here = w_push && (walk_index == TXN_ID);
+      wire open_here = aw_transfer && (aw_index == TXN_ID);
+      wire push_here = w_push && (walk_index_q == TXN_ID);
       wire done_here = done_valid && (done_txn == TXN_ID);
-      wire walked_here = w_transfer && w_last && (walk_index == TXN_ID);
-      wire answer_here = b_load && (b_pick == TXN_ID);
-      wire close_here = b_transfer && (b_txn_q == TXN_ID);
-      wire [TXN_W-1:0] age = TXN_ID - head_index;
-      wire [TXNS-1:0] older_same_id;
+      wire walked_here = w_finish && (walk_index_q == TXN_ID);
+      wire answer_here = b_load && b_onehot[t];
+      wire [TXNS-1:0] same_id;
 
-      // an older open write of the same ID answers first
-      for (u = 0; u < TXNS; u = u + 1) begin : gen_older
-        localparam [TXN_W-1:0] OTHER_ID = u;
-        wire [TXN_W-1:0] other_age = OTHER_ID - head_index;
-
-        assign older_same_id[u] = (u != t) && txn_open_q[u] && !txn_answered_q[u] &&
-            (txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W]) && (other_age < age);
+      for (u = 0; u < TXNS; u = u + 1) begin : gen_same_id
+        assign same_id[u] = txn_id[u*ID_W+:ID_W] == txn_id[t*ID_W+:ID_W];
       end
 
-      assign txn_eligible[t] = txn_open_q[t] && !txn_answered_q[t] && txn_walked_q[t] &&
-          (txn_pending_q[t] == {COUNT_W{1'b0}}) && !(|older_same_id);
+      // an older open write of the same ID answers first
+      assign txn_eligible[t] = txn_unanswered[t] && txn_walked_q[t] &&
+          (txn_pending_q[t] == {COUNT_W{1'b0}}) &&
+          !(|(txn_unanswered & txn_older[t*TXNS+:TXNS] & same_id));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           txn_error_q[t]    <= 1'b0;
           txn_pending_q[t]  <= {COUNT_W{1'b0}};
-          txn_open_q[t]     <= 1'b0;
           txn_answered_q[t] <= 1'b0;
           txn_walked_q[t]   <= 1'b0;
         end else if (open_here) begin
           txn_error_q[t]    <= aw_illegal;
           txn_pending_q[t]  <= {COUNT_W{1'b0}};
-          txn_open_q[t]     <= 1'b1;
           txn_answered_q[t] <= 1'b0;
           txn_walked_q[t]   <= 1'b0;
         end else begin
@@ -274,34 +283,10 @@ module yl2_iop_wr (
           if (done_here && done_error) txn_error_q[t] <= 1'b1;
           if (walked_here) txn_walked_q[t] <= 1'b1;
           if (answer_here) txn_answered_q[t] <= 1'b1;
-          if (close_here) txn_open_q[t] <= 1'b0;
         end
       end
     end
   endgenerate
-
-  // oldest transaction ready to answer
-  integer n;
-  always @(*) begin
-    b_found = 1'b0;
-    b_pick  = head_index;
-    for (n = TXNS - 1; n >= 0; n = n - 1) begin
-      if (txn_eligible[head_index+n[TXN_W-1:0]]) begin
-        b_found = 1'b1;
-        b_pick  = head_index + n[TXN_W-1:0];
-      end
-    end
-  end
-
-  // the head frees entries in order once their B has been taken, so that a B waiting for
-  // bready still counts as open
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= {TXN_W + 1{1'b0}};
-    end else if ((head_q != walk_q) && !txn_open_q[head_index]) begin
-      head_q <= head_q + TXN_ONE;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

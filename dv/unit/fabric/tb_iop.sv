@@ -300,6 +300,8 @@ module tb_iop;
   int writes_done = 0;
   int b_overtakes = 0;
   logic [3:0] b_seen[$];
+  longint r_first_at[$];
+  longint r_last_at[$];
   int rready_pct = 100;
   int bready_pct = 100;
   int w_gap_pct = 0;
@@ -356,7 +358,9 @@ module tb_iop;
             end
           end
         end
+        if (n == 0) r_first_at.push_back(cycle);
         if (n == t.len) begin
+          r_last_at.push_back(cycle);
           foreach (ar_order[i]) begin
             if (ar_order[i] == s_axi_rid) begin
               if (i > 0) r_overtakes++;
@@ -458,6 +462,12 @@ module tb_iop;
       error($sformatf("AW taken with %0d writes open", aw_handshakes - b_handshakes));
     if (s_axi_arvalid && s_axi_arready && ar_handshakes - rlast_handshakes >= 8)
       error($sformatf("AR taken with %0d reads open", ar_handshakes - rlast_handshakes));
+
+    // and refused only when eight are open, whichever ones they are
+    if (init_done && s_axi_awvalid && !s_axi_awready && aw_handshakes - b_handshakes < 8)
+      error($sformatf("AW refused with %0d writes open", aw_handshakes - b_handshakes));
+    if (init_done && s_axi_arvalid && !s_axi_arready && ar_handshakes - rlast_handshakes < 8)
+      error($sformatf("AR refused with %0d reads open", ar_handshakes - rlast_handshakes));
     if (s_axi_awvalid && s_axi_awready) aw_handshakes++;
     if (s_axi_bvalid && s_axi_bready) b_handshakes++;
     if (s_axi_arvalid && s_axi_arready) ar_handshakes++;
@@ -593,6 +603,56 @@ module tb_iop;
     slow_latency.delete();
   endtask
 
+  // a slow first transaction holds only its own entry, so eight more can be taken behind it
+  task automatic test_table_out_of_order(input bit write);
+    int taken_before;
+    int answered_before;
+    case_name = write ? "table_ooo_aw" : "table_ooo_ar";
+    slow_latency[64'h6000 >> 6] = 600;
+    taken_before = write ? aw_handshakes : ar_handshakes;
+    answered_before = write ? b_handshakes : rlast_handshakes;
+    for (int i = 0; i < 12; i++) begin
+      if (write) send_write(one_txn(i == 0 ? 0 : 1 + i % 7, 64'h6000 + 64 * i, 1, 5, BURST_INCR, 100));
+      else send_read(one_txn(i == 0 ? 0 : 1 + i % 7, 64'h6000 + 64 * i, 1, 5, BURST_INCR, 0));
+    end
+    repeat (300) @(posedge clk);
+    if (write) begin
+      if (aw_handshakes - taken_before != 12 || b_handshakes - answered_before != 11)
+        error($sformatf("%0d AW taken and %0d B, expected all twelve taken and eleven answered",
+                        aw_handshakes - taken_before, b_handshakes - answered_before));
+    end else begin
+      if (ar_handshakes - taken_before != 12 || rlast_handshakes - answered_before != 11)
+        error($sformatf("%0d AR taken and %0d reads done, expected all twelve taken and eleven done",
+                        ar_handshakes - taken_before, rlast_handshakes - answered_before));
+    end
+    wait_done();
+    slow_latency.delete();
+  endtask
+
+  // Reads whose data is in follow each other on R with no idle cycle, of one ID or of two. The
+  // first read waits for its second line, so the data of the two behind it is in by its end.
+  task automatic test_read_back_to_back();
+    case_name = "read_back_to_back";
+    rready_pct = 100;
+    for (int pair = 0; pair < 3; pair++) begin
+      longint base = 64'h7000 + 256 * pair;
+      slow_latency[(base >> 6) + 1] = 90;
+      slow_latency[(base >> 6) + 2] = 40;
+      slow_latency[(base >> 6) + 3] = 40;
+      r_first_at.delete();
+      r_last_at.delete();
+      send_read(one_txn(2, base, 3, 5, BURST_INCR, 0));
+      send_read(one_txn(pair == 1 ? 3 : 2, base + 128, pair == 2 ? 0 : 1, 5, BURST_INCR, 0));
+      send_read(one_txn(2, base + 192, 2, 4, BURST_INCR, 0));
+      wait_done();
+      if (r_first_at.size() != 3 || r_first_at[1] != r_last_at[0] + 1 ||
+          r_first_at[2] != r_last_at[1] + 1)
+        error($sformatf("set %0d: reads started at %p and ended at %p, expected no idle cycle",
+                        pair, r_first_at, r_last_at));
+      slow_latency.delete();
+    end
+  endtask
+
   // narrow, unaligned, wrapping and fixed reads over known bytes, every beat compared
   task automatic test_narrow_reads();
     case_name = "narrow_reads";
@@ -650,6 +710,9 @@ module tb_iop;
         test_table_full(1'b0);
         test_narrow_reads();
         test_read_order();
+        test_table_out_of_order(1'b1);
+        test_table_out_of_order(1'b0);
+        test_read_back_to_back();
       end
       default: test_random(300);
     endcase
