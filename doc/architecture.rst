@@ -480,8 +480,8 @@ transaction at a time: every walker moves one AXI beat per cycle, and up to
    * - module
      - role
    * - ``yl2_iop_table``
-     - transaction ring and illegal burst check at the address handshake, one
-       for reads and one for writes
+     - transaction entries, their age matrix and the illegal burst check at
+       the address handshake, one for reads and one for writes
    * - ``yl2_iop_rd``
      - splitter, reorder storage, R walker
    * - ``yl2_iop_wr``
@@ -505,25 +505,42 @@ no line request.
 Reads
 ~~~~~
 
-The read table holds eight transactions as a ring with three pointers: the
-tail (AR handshake), the splitter and the head, which frees entries in order
-once their ``rlast`` has been taken. Beats waiting in the R output queue
-therefore still count against the eight open reads. The splitter walks the
-burst a beat a cycle. At the first beat of every run in one line it takes the
-lowest free of 16 reorder slots and pushes the line and slot into a two-entry
-queue towards ``yl2_iop_issue``. It stalls when no slot is free. The slot of a
-transaction's first run is kept per table entry, and every later slot is
-linked from the slot of the run before it.
+The read table holds eight transactions. The lowest free entry is taken at the
+AR handshake and is given back once its ``rlast`` has been taken, in any order,
+so beats waiting in the R output queue still count against the eight open
+reads. Beside the entries, ``yl2_iop_table`` keeps an age matrix in which row
+``t`` has bit ``u`` set when entry ``u`` was taken before entry ``t``. The
+oldest of a set of entries is the one with no older entry in the set
+(``iop_oldest`` in ``yl2_iop_func.vh``). The same function picks the
+transaction for the splitter, the R walker, the W walker and B.
+
+The splitter works on the oldest transaction not yet split. It is held in a
+register, which is loaded when the splitter finishes a transaction or is idle,
+so bursts are split in AR order. The splitter walks the burst a beat a cycle.
+At the first beat of every run in one line it takes the lowest free of 16
+reorder slots and pushes the line and slot into a two-entry queue towards
+``yl2_iop_issue``. It stalls when no slot is free. The slot of a transaction's
+first run is kept per table entry, and every later slot is linked from the slot
+of the run before it.
 
 The R walker returns one transaction at a time. A transaction can be chosen
-once the splitter has begun it, both beats of its first line are in, and no
-older transaction of its ID is still to be walked. The oldest of those is
-chosen a cycle ahead, so one transaction follows another without a gap. A
-transaction that the splitter has not finished is chosen only when it is the
-oldest not yet walked. Its later runs then find their slots among those freed
-by its own earlier runs, which no other transaction holds. The walker follows
-the links from run to run and ends a run only once the next run has its slot,
-so it cannot lose its place if it catches up with the splitter.
+once the splitter has begun it, the line beat holding its first transfer is
+in, and no older transaction of its ID waits. The transaction on the walker
+does not count as waiting, because it is walked to its end before any other.
+The oldest eligible transaction is registered a cycle ahead, so the next one,
+even of the same ID, follows the last beat of the current one without a gap. A
+transaction that the splitter has not finished is chosen only when no older
+transaction waits. Its later runs then find their slots among those freed by
+its own earlier runs, which no other transaction holds. The walker follows the
+links from run to run and ends a run only once the next run has its slot.
+
+No test reaches that wait, and the assertion ``link_in_time`` checks in every
+run that it never holds the walker. While the walker is on a transaction that
+is still being split, every slot in use and every entry of the request queue
+belong to that transaction's runs, so when the walker is at the end of a run
+whose grant is in, the splitter has room to push the next run. The splitter
+never stalls inside a run and began the run at least two cycles before its
+grant came back, so it reaches the next run first.
 
 The reorder storage is a ``yl2_ram_1r1w`` of 32 rows of 256 bits, row {slot,
 beat}. Grant beats are written as they arrive, and a ready flag and a poison
@@ -539,17 +556,18 @@ the output queue, whose flops drive the R channel.
 Writes
 ~~~~~~
 
-The write table holds eight transactions with a tail (AW handshake), a walk
-pointer (W) and a head, which frees entries in order once their B has been
-taken. ``wready`` is high while the walk pointer has a transaction and, on the
+The write table holds eight transactions. An entry is taken at the AW handshake
+and given back once its B has been taken, in any order. The W walker works on
+the oldest transaction not yet walked, held in a register like the splitter's.
+``wready`` is high while the W walker has a transaction and, on the
 last beat of a run that writes any byte, while the two-entry queue towards
 ``yl2_iop_issue`` has room. Each beat's strobes, limited to the lanes of the
 transfer, are merged into a 64-byte gathering register with its byte mask,
 later beats overwriting earlier ones (as FIXED bursts need). The last beat of a run pushes the merged
 line and mask, unless the mask is empty, and increments the transaction's
 count of lines not yet granted. A grant decrements it. A transaction can be
-answered once the walk has passed it, its count is zero and no older open
-transaction has its ID. The oldest such transaction is loaded into the B
+answered once the walk has passed it, its count is zero and no older
+unanswered transaction has its ID. The oldest such transaction is loaded into the B
 output flops, which hold it until ``bready``.
 
 Request lane
