@@ -60,6 +60,8 @@ fabric_tests=(
   "window 1 0"
   "window_full 1 0"
   "io 1 0"
+  "pf_withdraw 1 0"
+  "pf_withdraw 2 0"
 )
 
 # the I/O port alone, against a bank model and a byte reference

@@ -129,7 +129,7 @@ module yl2_bank #(
     end
   end
 
-  assign bk_mshr_busy = '0;
+  assign bk_mshr_busy = mshr_busy[id];
   assign bk_err_valid = 1'b0;
   assign bk_err_lost = 1'b0;
   assign bk_err_kind = '0;
@@ -284,10 +284,29 @@ module yl2_bank #(
             req_release[src].push_back(cycle + 1 + longint'($urandom_range(slot_hold_max)));
           end
           req_owner = xb_req_last ? -1 : src;
-          if (exp_req[src][id].size() == 0) begin
+          if (xb_req_hdr[51:48] == 4'd8) begin
+            logic [41:0] line;
+            int found;
+            line = xb_req_hdr[47:6];
+            found = -1;
+            count_pf_beats++;
+            foreach (exp_pf[src][i]) if (found < 0 && exp_pf[src][i].hdr[47:6] == line) found = i;
+            if (pf_forbidden[src].exists(line))
+              fail($sformatf("bank %0d got a prefetch of %0d for %h that was withdrawn and dropped",
+                             id, src, line));
+            else if (found < 0)
+              fail($sformatf("bank %0d unexpected prefetch of %0d for %h", id, src, line));
+            else if (exp_pf[src][found] != {xb_req_hdr, xb_req_data, xb_req_mask, xb_req_poison, xb_req_last})
+              fail($sformatf("bank %0d prefetch of %0d: expected hdr %h, got hdr %h data or mask %0d",
+                             id, src, exp_pf[src][found].hdr, xb_req_hdr,
+                             xb_req_data != 0 || xb_req_mask != 0));
+            if (found >= 0) exp_pf[src].delete(found);
+            pf_seen_at[src][line] = cycle;
+          end else if (exp_req[src][id].size() == 0) begin
             fail($sformatf("bank %0d unexpected request beat from %0d", id, src));
           end else begin
             e = exp_req[src][id].pop_front();
+            if (!req_seen_at[src].exists(xb_req_hdr[47:0])) req_seen_at[src][xb_req_hdr[47:0]] = cycle;
             if (e != {xb_req_hdr, xb_req_data, xb_req_mask, xb_req_poison, xb_req_last})
               fail($sformatf(
                    "bank %0d request beat from %0d: expected hdr %h last %b, got hdr %h last %b",

@@ -140,6 +140,7 @@ module tb_fabric;
   int snp_ready_pct[CORES];
   logic [3:0] bank_mask = 4'hf;
   bit cores_on = 0;
+  bit core_random[CORES] = '{default: 1'b1};
   longint se_delivered[CORES];
 
   // core model state
@@ -170,6 +171,19 @@ module tb_fabric;
     logic [41:0] line;
     longint due;
   } ack_t;
+
+  // directed requests, each sent once the one before it has gone and its gap has passed
+  typedef struct {
+    req_shadow_t req;
+    int gap;
+  } scripted_t;
+
+  scripted_t script[CORES][$];
+  int script_wait[CORES] = '{default: 0};
+
+  // the gaps of core 0 count from the cycle in which its port holds no request, because
+  // the request buffer ahead of the port can hold a request through a long wait
+  wire core0_port_busy = u_top.gen_cport[0].u_cport.core_req_valid;
 
   req_shadow_t req_now[CORES];
   srsp_shadow_t srsp_now[CORES];
@@ -393,7 +407,16 @@ module tb_fabric;
             req_now[c].last   = 1'b1;
           end
         end
-        if (!req_now[c].valid && cores_on && $urandom_range(99) < req_pct) new_request(c);
+        if (!req_now[c].valid && script[c].size() != 0) begin
+          if (script_wait[c] < script[c][0].gap) begin
+            if (c != 0 || !core0_port_busy) script_wait[c]++;
+          end else begin
+            req_now[c] = script[c].pop_front().req;
+            script_wait[c] = 0;
+          end
+        end else if (!req_now[c].valid && cores_on && core_random[c] && $urandom_range(99) < req_pct) begin
+          new_request(c);
+        end
 
         // snoop response channel
         if (core_srsp_valid[c] && core_srsp_ready[c]) begin
@@ -522,6 +545,46 @@ module tb_fabric;
           evict_lane_mid[b] = !u_top.u_xbar.src_evict_last[winner];
         end
       end
+    end
+  end
+
+  // A prefetch of core 0 left waiting on the request lane, with a demand request of core 0 on
+  // the lane in the next cycle while the prefetcher still offers that line, has been withdrawn.
+  bit pf_waiting = 0;
+  logic [41:0] pf_waiting_line;
+  int withdrawals = 0;
+  int pf_wait_cycles = 0;
+  bit throttle_on_withdraw = 0;
+  bit throttle_clear = 0;
+  int throttle_bank = 0;
+  bit withdrawn_new = 0;
+  logic [41:0] withdrawn_line;
+  logic [47:0] withdrawn_for;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_waiting = 0;
+    end else begin
+      if (throttle_clear) mshr_busy[throttle_bank] <= 6'd0;
+      throttle_clear = 0;
+
+      if (pf_waiting && u_top.gen_cport[0].u_cport.cp_req_valid &&
+          u_top.gen_cport[0].u_cport.cp_req_hdr[51:48] != YL2_OPC_PREFETCH &&
+          u_top.gen_cport[0].u_cport.pf_req_valid &&
+          u_top.gen_cport[0].u_cport.pf_req_addr[47:6] == pf_waiting_line) begin
+        withdrawals++;
+        withdrawn_new  = 1;
+        withdrawn_line = pf_waiting_line;
+        withdrawn_for  = u_top.gen_cport[0].u_cport.cp_req_hdr[47:0];
+
+        // a bank at the occupancy threshold makes the prefetcher drop the line
+        if (throttle_on_withdraw) mshr_busy[throttle_bank] <= 6'd32;
+      end
+      pf_waiting = u_top.gen_cport[0].u_cport.cp_req_valid &&
+          u_top.gen_cport[0].u_cport.cp_req_hdr[51:48] == YL2_OPC_PREFETCH &&
+          !u_top.gen_cport[0].u_cport.cp_pf_ready;
+      pf_waiting_line = u_top.gen_cport[0].u_cport.cp_req_hdr[47:6];
+      if (pf_waiting) pf_wait_cycles++;
     end
   end
 
@@ -661,6 +724,138 @@ module tb_fabric;
            ));
   endtask
 
+  function automatic req_shadow_t scripted_req(logic [3:0] opcode, logic [47:0] addr);
+    req_shadow_t r;
+    r.valid = 1'b1;
+    r.opcode = opcode;
+    r.addr = addr;
+    r.amo_op = 4'($urandom_range(8));
+    r.amo_size = 1'($urandom_range(1));
+    r.two_beats = 1'b0;
+    r.data = random_beat();
+    r.mask = $urandom;
+    r.poison = 1'b0;
+    r.last = 1'b1;
+    return r;
+  endfunction
+
+  function automatic void add_script(int c, req_shadow_t r, int gap);
+    scripted_t item;
+    item.req = r;
+    item.gap = gap;
+    script[c].push_back(item);
+  endfunction
+
+  // A prefetch withdrawn for a demand request of its core. Core 0 trains its prefetcher at a
+  // stride of four lines in a fresh region, so two prefetches (degree 2 at reset) follow in one
+  // bank, while cores 1 to 7 keep that bank's request lane busy. A burst of demand reads from
+  // core 0 then meets a waiting prefetch. In one round the bank reaches the occupancy threshold
+  // at the withdrawal, so the prefetch is dropped and must never reach a bank. In another it
+  // must reach the bank once, after the demand request that took its place.
+  task automatic test_pf_withdraw();
+    int bank = 2;
+    bit seen_dropped = 0;
+    bit seen_reoffered = 0;
+    int rounds = 0;
+    bank_mask = 4'(1 << bank);
+    req_pct = 100;
+    srsp_pct = 0;
+    slot_hold_max = 2;
+    core_random[0] = 0;
+    throttle_bank = bank;
+    cores_on = 1;
+    while (!(seen_dropped && seen_reoffered && rounds >= 6) && rounds < 60) begin
+      logic [47:0] region;
+      logic [41:0] lines[2];
+      int waited;
+      bit throttled;
+      rounds++;
+      throttled = !seen_dropped;
+      throttle_on_withdraw = throttled;
+      withdrawn_new = 0;
+      region = {16'($urandom), 20'($urandom), 12'h000};
+      for (int k = 0; k < 3; k++) begin
+        int offset = bank + 4 * k;
+        add_script(0, scripted_req(YL2_OPC_READ_SHARED, region + 48'(offset * 64)), 0);
+      end
+      for (int k = 0; k < 2; k++) begin
+        req_shadow_t p;
+        req_beat_t beat;
+        int offset = bank + 12 + 4 * k;
+        lines[k] = region[47:6] + 42'(offset);
+        p = '{valid: 1'b1, opcode: YL2_OPC_PREFETCH, addr: {lines[k], 6'd0}, default: '0};
+        beat.hdr = req_hdr(0, p);
+        beat.data = '0;
+        beat.mask = '0;
+        beat.poison = 1'b0;
+        beat.last = 1'b1;
+        exp_pf[0].push_back(beat);
+      end
+      for (int k = 0; k < 8; k++)
+        add_script(0, scripted_req(YL2_OPC_READ_UNCACHED, random_addr()),
+                   k == 0 ? $urandom_range(3, 14) : 0);
+
+      // until the burst has gone and every beat of core 0 has reached the bank
+      waited = 0;
+      while ((script[0].size() != 0 || req_now[0].valid || exp_req[0][bank].size() != 0) &&
+             waited < 2000) begin
+        step(1);
+        waited++;
+      end
+      step(40);
+      if (throttled && withdrawn_new) begin
+        foreach (lines[k]) begin
+          if (!pf_seen_at[0].exists(lines[k])) begin
+            int found = -1;
+            pf_forbidden[0][lines[k]] = 1'b1;
+            foreach (exp_pf[0][i]) if (found < 0 && exp_pf[0][i].hdr[47:6] == lines[k]) found = i;
+            if (found >= 0) exp_pf[0].delete(found);
+          end
+        end
+        throttle_clear = 1;
+        step(2);
+      end
+      if (withdrawn_new) begin
+        if (!req_seen_at[0].exists(withdrawn_for))
+          fail($sformatf("demand request %h that withdrew a prefetch never reached a bank", withdrawn_for));
+        if (throttled) begin
+          if (pf_seen_at[0].exists(withdrawn_line))
+            fail($sformatf("prefetch of %h reached a bank after it was withdrawn and dropped",
+                           withdrawn_line));
+          seen_dropped = 1;
+        end else begin
+          wait_pf_drain(500);
+          if (!pf_seen_at[0].exists(withdrawn_line))
+            fail($sformatf("withdrawn prefetch of %h never offered again", withdrawn_line));
+          else if (req_seen_at[0].exists(withdrawn_for) &&
+                   pf_seen_at[0][withdrawn_line] <= req_seen_at[0][withdrawn_for])
+            fail($sformatf("withdrawn prefetch of %h reached the bank ahead of its demand request",
+                           withdrawn_line));
+          seen_reoffered = 1;
+        end
+      end
+      wait_pf_drain(500);
+    end
+    cores_on = 0;
+    throttle_on_withdraw = 0;
+    wait_idle(5000);
+    check_rest();
+    if (!seen_dropped || !seen_reoffered)
+      fail($sformatf("in %0d rounds no withdrawal seen with%s the bank at its threshold", rounds,
+                     seen_dropped ? "out" : ""));
+    if (exp_pf[0].size() != 0) fail($sformatf("%0d prefetches never reached a bank", exp_pf[0].size()));
+    $display("pf_withdraw: %0d rounds, %0d withdrawals, %0d cycles with a prefetch waiting, %0d prefetch beats at the banks",
+             rounds, withdrawals, pf_wait_cycles, count_pf_beats);
+  endtask
+
+  task automatic wait_pf_drain(int limit);
+    int waited = 0;
+    while (exp_pf[0].size() != 0 && waited < limit) begin
+      step(1);
+      waited++;
+    end
+  endtask
+
   // I/O slave left out and an unmapped register answer with errors, driven and sampled on the falling edge
   task automatic test_io();
     @(negedge clk);
@@ -772,6 +967,7 @@ module tb_fabric;
       "window": test_window();
       "window_full": test_window_full();
       "io": test_io();
+      "pf_withdraw": test_pf_withdraw();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -70,6 +70,15 @@ package tb_fabric_pkg;
   gnt_t exp_gntn[BANKS][SRCS][$];
   snp_t exp_snp[BANKS][CORES][$];
 
+  // prefetches a bank may receive once each, in any order, and lines none may receive
+  req_beat_t exp_pf[SRCS][$];
+  bit pf_forbidden[SRCS][logic [41:0]];
+  longint pf_seen_at[SRCS][logic [41:0]];
+  longint req_seen_at[SRCS][logic [47:0]];
+
+  // miss entries in use as each bank model reports them to the prefetchers
+  logic [5:0] mshr_busy[BANKS] = '{default: '0};
+
   // S and E grants sent to a core and not yet acknowledged
   pending_t pending[CORES][$];
 
@@ -91,6 +100,7 @@ package tb_fabric_pkg;
   longint cycle = 0;
   int errors = 0;
   longint count_req_beats = 0;
+  longint count_pf_beats = 0;
   longint count_evict_beats = 0;
   longint count_srsp_beats = 0;
   longint count_gnt_beats = 0;
@@ -109,6 +119,7 @@ package tb_fabric_pkg;
     for (int s = 0; s < SRCS; s++) begin
       for (int b = 0; b < BANKS; b++) begin
         if (exp_req[s][b].size() != 0) return 0;
+        if (b == 0 && exp_pf[s].size() != 0) return 0;
         if (exp_gntd[b][s].size() != 0) return 0;
         if (exp_gntn[b][s].size() != 0) return 0;
       end
