@@ -15,13 +15,19 @@
 #define REQUESTS 64
 #define BUCKETS 65536
 #define SEARCH_DEPTH 6
-#define GROUP 5
+#define GROUP 8
+#define GROUP_VALUES 64
 #define RECENT 64
 #define OVERWRITES 32
 #define ORDER_DEPTH 6
 #define WINDOW_SLACK 2
 #define NEVER UINT64_MAX
 #define MAX_MESSAGES 20
+#define PENDING_AHEAD 3
+
+// poison value of a word no order can produce, such as an Atomic applied where its old value
+// was not
+#define IMPOSSIBLE 2
 
 enum {
   OPC_READ_SHARED,
@@ -67,8 +73,12 @@ typedef struct {
   int amo_word;
   int amo_half;
   uint64_t operand;
+  int amo_known;
+  word_t amo_old;
   unsigned absorbed;
+  uint64_t absorbed_at[WORDS];
   uint64_t entered;
+  uint64_t not_before[WORDS];
 } op_t;
 
 // every value a word may hold now, and recent ones with their lifetimes. Writes
@@ -98,8 +108,6 @@ typedef struct {
 typedef struct {
   op_t op;
   uint64_t granted;
-  word_t amo_old;
-  int amo_changed;
 } recent_t;
 
 typedef struct line_s {
@@ -166,6 +174,7 @@ static uint64_t initial_word(uint64_t addr) {
 static uint64_t word_addr(uint64_t line, int word) { return (line << 6) | ((uint64_t)word << 3); }
 
 static int word_equal(word_t a, word_t b) {
+  if (a.poison == IMPOSSIBLE || b.poison == IMPOSSIBLE) return 0;
   if (a.poison != b.poison) return 0;
   return a.poison || a.value == b.value;
 }
@@ -260,8 +269,11 @@ static void note_overwrite(word_state_t *state, uint8_t mask) {
   if (state->overwrite_count < OVERWRITES) state->overwrite_count++;
 }
 
-static void set_current(word_state_t *state, const word_t *values, int count) {
-  if (count > CANDIDATES) count = CANDIDATES;
+static void set_current(word_state_t *state, const word_t *given, int given_count) {
+  word_t values[CANDIDATES];
+  int count = 0;
+  for (int j = 0; j < given_count && count < CANDIDATES; j++)
+    if (given[j].poison != IMPOSSIBLE) values[count++] = given[j];
   for (int i = 0; i < state->count; i++) {
     version_t *version = &state->history[i];
     int keep = 0;
@@ -314,6 +326,13 @@ static uint64_t amo_compute(int operation, int size64, uint64_t old, uint64_t op
   return x;
 }
 
+// an observation placed the write in this word, and history holds it from now on
+static void place_op(op_t *op, int word) {
+  if ((op->absorbed >> word) & 1) return;
+  op->absorbed |= 1u << word;
+  op->absorbed_at[word] = now;
+}
+
 static int op_touches(const op_t *op, int word) {
   if (op->opcode == OPC_WRITE_UNCACHED) return op->mask[word] != 0;
   return op->amo_word == word;
@@ -325,14 +344,21 @@ static uint8_t op_mask(const op_t *op, int word) {
   return op->amo_size ? 0xFF : (uint8_t)(0x0F << (4 * op->amo_half));
 }
 
+// A granted Atomic is one read-modify-write at its place in the line's order, so it applies only
+// where the word holds the old value it returned.
 static word_t op_apply(const op_t *op, int word, word_t in) {
   word_t out = in;
+  if (in.poison == IMPOSSIBLE) return in;
   if (op->opcode == OPC_WRITE_UNCACHED) {
     for (int byte = 0; byte < 8; byte++)
       if ((op->mask[word] >> byte) & 1) {
         uint64_t lane = 0xFFull << (8 * byte);
         out.value = (out.value & ~lane) | (op->data[word] & lane);
       }
+    return out;
+  }
+  if (op->amo_known && word == op->amo_word && !word_equal(in, op->amo_old)) {
+    out.poison = IMPOSSIBLE;
     return out;
   }
   if (in.poison) return in;
@@ -384,26 +410,36 @@ static int reachable(const word_t *bases, int base_count, int word, op_t **ops, 
   return reachable_from(bases, base_count, word, ops, count, target, found, &base);
 }
 
-// every order of the open writes that respects grant-before-issue
-static void group_orders(const word_state_t *state, int word, word_t value, unsigned used,
-                         word_t *out, int *out_count) {
-  int any = 0;
-  for (int i = 0; i < state->group_count; i++) {
-    int allowed = 1;
-    if ((used >> i) & 1) continue;
-    for (int j = 0; j < state->group_count; j++)
-      if (j != i && !((used >> j) & 1) && state->group[j].entered < state->group[i].issued)
-        allowed = 0;
-    if (!allowed) continue;
-    any = 1;
-    group_orders(state, word, op_apply(&state->group[i], word, value), used | (1u << i), out,
-                 out_count);
-  }
-  if (!any) {
-    for (int k = 0; k < *out_count; k++)
-      if (word_equal(out[k], value)) return;
-    if (*out_count < CANDIDATES) out[(*out_count)++] = value;
-  }
+// Every order of the open writes that respects grant-before-issue, applied to every base. The
+// orders are walked by the set of writes applied so far, keeping each distinct value once.
+static int group_values(const word_state_t *state, int word, word_t *out) {
+  static word_t values[1 << GROUP][GROUP_VALUES];
+  static int counts[1 << GROUP];
+  unsigned full = (1u << state->group_count) - 1;
+  int out_count = 0;
+
+  for (unsigned used = 0; used <= full; used++) counts[used] = 0;
+  for (int b = 0; b < state->base_count && counts[0] < GROUP_VALUES; b++)
+    values[0][counts[0]++] = state->group_base[b];
+  for (unsigned used = 0; used < full; used++)
+    for (int i = 0; i < state->group_count; i++) {
+      unsigned next = used | (1u << i);
+      int allowed = 1;
+      if ((used >> i) & 1) continue;
+      for (int j = 0; j < state->group_count; j++)
+        if (j != i && !((used >> j) & 1) && state->group[j].entered < state->group[i].issued)
+          allowed = 0;
+      if (!allowed) continue;
+      for (int k = 0; k < counts[used]; k++) {
+        word_t value = op_apply(&state->group[i], word, values[used][k]);
+        int present = value.poison == IMPOSSIBLE;
+        for (int m = 0; m < counts[next] && !present; m++)
+          present = word_equal(values[next][m], value);
+        if (!present && counts[next] < GROUP_VALUES) values[next][counts[next]++] = value;
+      }
+    }
+  for (int k = 0; k < counts[full] && out_count < CANDIDATES; k++) out[out_count++] = values[full][k];
+  return out_count;
 }
 
 static int pending_ops(line_t *entry, int word, const op_t *self, op_t **out) {
@@ -453,6 +489,8 @@ static void show_word(const line_t *entry, int word) {
   }
 }
 
+static void note_absent(line_t *entry, int word, word_t seen, uint8_t bytes, uint64_t point);
+
 // orders with writes granted late, in yl2_ref_io.c
 static int reorder_reachable(line_t *entry, int word, const op_t *self, word_t target,
                              uint8_t bytes, unsigned *found, op_t **ops, int *group_count);
@@ -494,7 +532,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     }
     for (int i = 0; i < count; i++)
       if ((found >> i) & 1) {
-        ops[i]->absorbed |= 1u << word;
+        place_op(ops[i], word);
         note_overwrite(state, op_mask(ops[i], word));
         if (state->group_count < GROUP) {
           state->group[state->group_count] = *ops[i];
@@ -513,8 +551,11 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     for (int word = 0; word < WORDS; word++)
       if (op_touches(op, word) && !((op->absorbed >> word) & 1) &&
           word_equal(op_apply(op, word, seen[word]), seen[word]))
-        op->absorbed |= 1u << word;
+        place_op(op, word);
   }
+
+  // later writes must snoop this requester, so every write recorded so far came before
+  for (int word = 0; word < WORDS; word++) note_absent(entry, word, seen[word], 0xFF, now);
 }
 
 // A read that does not make the requester a sharer is looked up at one point T between its
@@ -524,6 +565,7 @@ typedef struct {
   const op_t *op;
   uint64_t issued;
   uint64_t granted;
+  uint64_t point;
 } flight_t;
 
 static int values_at(const word_state_t *state, uint64_t t, word_t *out) {
@@ -539,8 +581,10 @@ static int values_at(const word_state_t *state, uint64_t t, word_t *out) {
   return count;
 }
 
+// a write placed by an observation after the point is still in flight there
 static int flight_touches(const flight_t *flight, int word) {
-  return op_touches(flight->op, word) && !((flight->op->absorbed >> word) & 1);
+  return op_touches(flight->op, word) &&
+         (!((flight->op->absorbed >> word) & 1) || flight->op->absorbed_at[word] > flight->point);
 }
 
 static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, const word_t *seen,
@@ -640,8 +684,10 @@ static int window_matches(line_t *entry, uint64_t from, const op_t *self, const 
     for (int q = 0; q < p; q++) repeated |= points[q] == t;
     if (repeated) continue;
     for (int f = 0; f < all_count; f++)
-      if (all[f].issued <= t && (all[f].granted == NEVER || all[f].granted > t))
-        flights[flight_count++] = all[f];
+      if (all[f].issued <= t && (all[f].granted == NEVER || all[f].granted > t)) {
+        flights[flight_count] = all[f];
+        flights[flight_count++].point = t;
+      }
     for (int word = 0; word < WORDS; word++) counts[word] = values_at(&entry->words[word], t, sets[word]);
     if (order_matches(sets, counts, seen, words, flights, flight_count, 0,
                       flight_count < ORDER_DEPTH ? flight_count : ORDER_DEPTH))
@@ -692,11 +738,9 @@ static void observe_window(line_t *entry, int core, uint64_t from, const op_t *s
   }
 }
 
-// an L2 write granted: its effect enters every word no observation has placed yet
-static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
-  op_t write = *granted;
+// a granted write is kept while a read looked up before its grant may still see the line without it
+static void record_recent(line_t *entry, const op_t *granted) {
   recent_t *recent = &entry->recent[entry->recent_next];
-
   if (recent->op.used) {
     if (!entry->recent_dropped || recent->granted > entry->recent_lost)
       entry->recent_lost = recent->granted;
@@ -704,143 +748,158 @@ static void commit_op(line_t *entry, const op_t *granted, const word_t *old) {
   }
   recent->op = *granted;
   recent->granted = now;
-  recent->amo_changed = 0;
-  if (granted->opcode == OPC_ATOMIC && old) {
-    recent->amo_old = old[granted->amo_word];
-    recent->amo_changed =
-        !word_equal(op_apply(granted, granted->amo_word, old[granted->amo_word]),
-                    old[granted->amo_word]);
-  }
   entry->recent_next = (entry->recent_next + 1) % RECENT;
+}
 
-  // a granted atomic is a write of its result to its own bytes
-  word_t late = {0, 0};
-  int late_valid = 0;
-  if (granted->opcode == OPC_ATOMIC) {
-    int word = granted->amo_word;
-    word_t result = op_apply(granted, word, old[word]);
+// Enters a granted write into the open group of one word and returns every value its orders
+// give. A write may come before open writes that were granted after it was issued.
+static int group_enter(word_state_t *state, int word, const op_t *write, word_t *next) {
+  word_t current[HISTORY];
+  int count = current_values(state, current);
+  int next_count = 0;
+  int open = 0;
 
-    // Writes granted inside the Atomic's window whose bytes its old value lacks were performed
-    // after it, so they also land on its result, in their grant order.
-    late = result;
-    for (int k = 0; k < RECENT - 1; k++) {
-      const recent_t *other = &entry->recent[(entry->recent_next + k) % RECENT];
-      if (!other->op.used || other->op.opcode != OPC_WRITE_UNCACHED) continue;
-      if (other->granted <= granted->issued || other->granted >= now) continue;
-      if (!op_touches(&other->op, word)) continue;
-      if (word_equal(op_apply(&other->op, word, old[word]), old[word])) continue;
-      late = op_apply(&other->op, word, late);
-      late_valid = 1;
-    }
-    if (word_equal(result, old[word]) && !late_valid) return;
-    write.opcode = OPC_WRITE_UNCACHED;
-    memset(write.mask, 0, sizeof write.mask);
-    write.mask[word] = granted->amo_size ? 0xFF : (uint8_t)(0x0F << (4 * granted->amo_half));
-    write.data[word] = result.value;
+  for (int i = 0; i < state->group_count; i++)
+    if (state->group[i].entered > write->issued) open = 1;
+  if (!open || state->group_count == GROUP) {
+    state->group_count = 0;
+    state->base_count = count < CANDIDATES ? count : CANDIDATES;
+    for (int i = 0; i < state->base_count; i++) state->group_base[i] = current[i];
   }
+  state->group[state->group_count] = *write;
+  state->group[state->group_count++].entered = now;
+  next_count = group_values(state, word, next);
 
+  // values the group cannot rebuild (an I/O write hidden by later writes) take this one last
+  if (open)
+    for (int i = 0; i < count && next_count < CANDIDATES; i++) {
+      word_t value = op_apply(write, word, current[i]);
+      int present = value.poison == IMPOSSIBLE;
+      for (int j = 0; j < next_count; j++) present |= word_equal(next[j], value);
+      if (!present) next[next_count++] = value;
+    }
+  return next_count;
+}
+
+// an L2 write granted: its effect enters every word no observation has placed yet
+static void commit_op(line_t *entry, const op_t *granted) {
+  record_recent(entry, granted);
   for (int word = 0; word < WORDS; word++) {
     word_state_t *state = &entry->words[word];
-    word_t current[HISTORY];
     word_t next[2 * HISTORY];
-    int count, next_count = 0;
-    int open = 0;
-
-    if (!op_touches(&write, word) || ((write.absorbed >> word) & 1)) continue;
-    note_overwrite(state, op_mask(&write, word));
-    count = current_values(state, current);
-
-    // a write may come before open writes that were granted after it was issued
-    for (int i = 0; i < state->group_count; i++)
-      if (state->group[i].entered > write.issued) open = 1;
-    if (!open || state->group_count == GROUP) {
-      state->group_count = 0;
-      state->base_count = count < CANDIDATES ? count : CANDIDATES;
-      for (int i = 0; i < state->base_count; i++) state->group_base[i] = current[i];
-    }
-    state->group[state->group_count] = write;
-    state->group[state->group_count++].entered = now;
-    for (int b = 0; b < state->base_count; b++)
-      group_orders(state, word, state->group_base[b], 0, next, &next_count);
-
-    // values the group cannot rebuild (an I/O write hidden by later writes) take this one last
-    if (open)
-      for (int i = 0; i < count && next_count < CANDIDATES; i++) {
-        word_t value = op_apply(&write, word, current[i]);
-        int present = 0;
-        for (int j = 0; j < next_count; j++) present |= word_equal(next[j], value);
-        if (!present) next[next_count++] = value;
-      }
-    if (late_valid && word == granted->amo_word && next_count < 2 * HISTORY) {
-      int present = 0;
-      for (int j = 0; j < next_count; j++) present |= word_equal(next[j], late);
-      // first, so the candidate limit cannot drop it
-      if (!present) {
-        for (int j = next_count; j > 0; j--) next[j] = next[j - 1];
-        next[0] = late;
-        next_count++;
-      }
-    }
+    int next_count;
+    if (!op_touches(granted, word) || ((granted->absorbed >> word) & 1)) continue;
+    note_overwrite(state, op_mask(granted, word));
+    next_count = group_enter(state, word, granted, next);
     set_current(state, next, next_count);
   }
 }
 
-// Two Atomics that overlap in time, change the same bytes and return the same old value were both
-// placed on that value, so one update is lost. The plain write of a granted Atomic's result hides
-// this, so it is checked on the returned values.
-static uint64_t byte_lanes(uint8_t bytes) {
-  uint64_t lanes = 0;
-  for (int byte = 0; byte < 8; byte++)
-    if ((bytes >> byte) & 1) lanes |= 0xFFull << (8 * byte);
-  return lanes;
-}
-
-static void check_atomic_place(line_t *entry, int core, const op_t *self, const word_t *seen) {
-  int word = self->amo_word;
-  word_t old = seen[word];
-  uint64_t changed;
-  if (old.poison) return;
-  changed = op_apply(self, word, old).value ^ old.value;
-  for (int i = 0; i < RECENT; i++) {
-    const recent_t *recent = &entry->recent[i];
-    const op_t *other = &recent->op;
-    uint64_t lanes;
-    uint64_t other_changed;
-    if (!other->used || other->opcode != OPC_ATOMIC || !recent->amo_changed) continue;
-    if (recent->granted < self->issued || other->amo_word != word) continue;
-
-    // each order needs one of the two to see the other's change in the shared bytes
-    lanes = byte_lanes(op_mask(other, word) & op_mask(self, word));
-    other_changed = op_apply(other, word, recent->amo_old).value ^ recent->amo_old.value;
-    if (!(changed & lanes) || !(other_changed & lanes)) continue;
-    if ((recent->amo_old.value ^ old.value) & lanes) continue;
-    fail(core, word_addr(entry->line, word), recent->amo_old.value, old.value,
-         "Atomic returned the old value that the Atomic of core %d granted at cycle %" PRIu64
-         " also returned, so one of the two updates is lost",
-         other->core, recent->granted);
+// An I/O write seen absent at a point was performed after it, so bytes that writes before
+// that point overwrote cannot hide it later.
+static void note_absent(line_t *entry, int word, word_t seen, uint8_t bytes, uint64_t point) {
+  word_state_t *state = &entry->words[word];
+  if (seen.poison) return;
+  for (int slot = 0; slot < OPS; slot++) {
+    op_t *op = &entry->ops[slot];
+    uint64_t since;
+    uint8_t hidden = 0;
+    uint8_t keep;
+    if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op_touches(op, word)) continue;
+    if ((op->absorbed >> word) & 1) continue;
+    since = op->not_before[word] > op->issued ? op->not_before[word] : op->issued;
+    for (int k = 0; k < state->overwrite_count; k++) {
+      int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
+      if (state->overwrites[index].time <= since) break;
+      hidden |= state->overwrites[index].mask;
+    }
+    keep = op->mask[word] & (uint8_t)~hidden & bytes;
+    for (int byte = 0; byte < 8; byte++) {
+      uint64_t lane = 0xFFull << (8 * byte);
+      if (((keep >> byte) & 1) && ((seen.value ^ op->data[word]) & lane)) {
+        if (point > op->not_before[word]) op->not_before[word] = point;
+        break;
+      }
+    }
   }
 }
 
-// The old value of an Atomic that only writes in flight explain places those writes ahead of it,
-// as a grant of S or E does, and the word held that value until the Atomic.
-static void place_atomic_old(line_t *entry, const op_t *self, const word_t *seen) {
-  int word = self->amo_word;
+// A granted Atomic enters its word as a read-modify-write that applies only where the word holds
+// the old value it returned. Writes still in flight that this old value shows are placed ahead
+// of it.
+static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *old) {
+  int word = atomic->amo_word;
   word_state_t *state = &entry->words[word];
-  word_t bases[HISTORY];
-  op_t *ops[OPS];
-  unsigned found = 0;
-  int base = 0;
-  int base_count = current_values(state, bases);
-  int count = pending_ops(entry, word, self, ops);
-  if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base) || !found)
+  word_t next[2 * HISTORY];
+  int next_count;
+  word_state_t saved;
+  op_t *pending[OPS];
+  int pending_count;
+  word_t result;
+
+  atomic->amo_known = 1;
+  atomic->amo_old = old[word];
+  record_recent(entry, atomic);
+  if ((atomic->absorbed >> word) & 1) return;
+  result = op_apply(atomic, word, old[word]);
+  if (!word_equal(result, old[word])) note_overwrite(state, op_mask(atomic, word));
+
+  saved = *state;
+  next_count = group_enter(state, word, atomic, next);
+  if (next_count) {
+    set_current(state, next, next_count);
     return;
-  for (int i = 0; i < count; i++)
-    if ((found >> i) & 1) {
-      ops[i]->absorbed |= 1u << word;
-      note_overwrite(state, op_mask(ops[i], word));
+  }
+
+  // pending writes ahead of it, fewest first
+  pending_count = pending_ops(entry, word, atomic, pending);
+  for (int size = 1; size <= PENDING_AHEAD && size <= pending_count; size++)
+    for (unsigned subset = 1; subset < (1u << pending_count); subset++) {
+      if (__builtin_popcount(subset) != size) continue;
+      *state = saved;
+      for (int i = 0; i < pending_count; i++)
+        if ((subset >> i) & 1) {
+          word_t unused[2 * HISTORY];
+          group_enter(state, word, pending[i], unused);
+        }
+      next_count = group_enter(state, word, atomic, next);
+      if (!next_count) continue;
+      for (int i = 0; i < pending_count; i++)
+        if ((subset >> i) & 1) {
+          place_op(pending[i], word);
+          note_overwrite(state, op_mask(pending[i], word));
+        }
+      set_current(state, next, next_count);
+      return;
     }
+
+  // an open I/O write partly hidden by later writes, or a write granted long after it was
+  // performed, may explain the old value
+  *state = saved;
+  {
+    word_t bases[HISTORY];
+    int base_count = current_values(state, bases);
+    if (reorder_observed(entry, word, old[word]) ||
+        hidden_reachable(entry, word, bases, base_count, old[word], 0xFF, 1)) {
+      group_clear(state);
+      state->base_count = 1;
+      state->group_base[0] = old[word];
+      state->group[state->group_count] = *atomic;
+      state->group[state->group_count++].entered = now;
+      set_current(state, &result, 1);
+      return;
+    }
+  }
+
+  {
+    word_t bases[HISTORY];
+    current_values(state, bases);
+    fail(core, word_addr(entry->line, word), bases[0].value, old[word].value,
+         "Atomic old value fits no order of the line's writes, so an update was lost or misplaced");
+  }
+  show_word(entry, word);
   group_clear(state);
-  set_current(state, &seen[word], 1);
+  set_current(state, &result, 1);
 }
 
 static request_t *find_request(int core, uint64_t line) {
@@ -1039,14 +1098,20 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
       if (state != GNT_I || !has_data || error)
         fail(core, addr, 4, (uint64_t)(state | has_data << 2 | error << 3),
              "ReadUncached grant not I with data");
-      if (has_data) observe_window(entry, core, request->issued, NULL, seen, name);
+      if (has_data) {
+        int before = errors;
+        observe_window(entry, core, request->issued, NULL, seen, name);
+        if (errors == before)
+          for (int word = 0; word < WORDS; word++)
+            note_absent(entry, word, seen[word], 0xFF, request->issued);
+      }
       break;
 
     case OPC_WRITE_UNCACHED:
       if (state != GNT_I || has_data || error)
         fail(core, addr, 0, (uint64_t)(state | has_data << 2 | error << 3),
              "WriteUncached grant not I without data");
-      if (request->op >= 0) commit_op(entry, &entry->ops[request->op], NULL);
+      if (request->op >= 0) commit_op(entry, &entry->ops[request->op]);
       break;
 
     case OPC_ATOMIC:
@@ -1061,10 +1126,14 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
              "Atomic grant not I with data");
         break;
       }
-      observe_window(entry, core, request->issued, &entry->ops[request->op], seen, name);
-      check_atomic_place(entry, core, &entry->ops[request->op], seen);
-      place_atomic_old(entry, &entry->ops[request->op], seen);
-      commit_op(entry, &entry->ops[request->op], seen);
+      {
+        int before = errors;
+        observe_window(entry, core, request->issued, &entry->ops[request->op], seen, name);
+        if (errors == before)
+          for (int word = 0; word < WORDS; word++)
+            note_absent(entry, word, seen[word], 0xFF, request->issued);
+      }
+      commit_atomic(entry, core, &entry->ops[request->op], seen);
       break;
   }
 

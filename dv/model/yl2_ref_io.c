@@ -95,7 +95,7 @@ static int reorder_observed(line_t *entry, int word, word_t seen) {
   word_state_t *state = &entry->words[word];
   if (!reorder_reachable(entry, word, NULL, seen, 0xFF, &found, ops, &group_count)) return 0;
   for (int i = group_count; i < IO_ORDER_OPS; i++)
-    if ((found >> i) & 1) ops[i]->absorbed |= 1u << word;
+    if ((found >> i) & 1) place_op(ops[i], word);
   group_clear(state);
   state->base_count = 0;
   set_current(state, &seen, 1);
@@ -118,7 +118,9 @@ static int io_hidden_values(line_t *entry, int word, const op_t *op, word_t *out
     int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
     op_t partial = *op;
     uint8_t keep;
-    if (state->overwrites[index].time <= op->issued) break;
+    if (state->overwrites[index].time <= op->issued ||
+        state->overwrites[index].time <= op->not_before[word])
+      break;
     hidden |= state->overwrites[index].mask;
     keep = op->mask[word] & (uint8_t)~hidden;
     if (keep == last_keep) continue;
@@ -147,13 +149,15 @@ static int hidden_reachable(line_t *entry, int word, const word_t *bases, int ba
     for (int k = 0; k < state->overwrite_count; k++) {
       int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
       op_t partial = *op;
-      if (state->overwrites[index].time <= op->issued) break;
+      if (state->overwrites[index].time <= op->issued ||
+          state->overwrites[index].time <= op->not_before[word])
+        break;
       hidden |= state->overwrites[index].mask;
       partial.mask[word] = op->mask[word] & (uint8_t)~hidden;
       for (int b = 0; b < base_count; b++)
         if (io_match(op_apply(&partial, word, bases[b]), target, bytes)) {
           if (absorb) {
-            op->absorbed |= 1u << word;
+            place_op(op, word);
             note_overwrite(state, partial.mask[word]);
           }
           return 1;
@@ -214,7 +218,7 @@ void yl2_io_write_commit(long long line_in, int slot) {
     if (!op_touches(op, word) || ((op->absorbed >> word) & 1)) continue;
     hidden_count[word] = io_hidden_values(entry, word, op, hidden[word]);
   }
-  commit_op(entry, op, NULL);
+  commit_op(entry, op);
   for (int word = 0; word < WORDS; word++) {
     word_t values[HISTORY + CANDIDATES];
     int count;
@@ -267,6 +271,7 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
       matched = io_search(bases[b], word, ops, count, 0, depth, target, bytes);
     if (!matched) matched = reorder_reachable(entry, word, NULL, target, bytes, NULL, NULL, NULL);
     if (!matched) matched = hidden_reachable(entry, word, bases, base_count, target, bytes, 0);
+    if (matched) note_absent(entry, word, target, bytes, (uint64_t)from);
     if (!matched) {
       word_t expected[HISTORY];
       current_values(state, expected);

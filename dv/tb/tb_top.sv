@@ -406,6 +406,32 @@ module tb_top;
       .pslverr(apb_pslverr)
   );
 
+  // memory reads against the requests seen
+  tb_mem_check #(
+      .PREF_EN(PREF_EN)
+  ) u_mem_check (
+      .clk(clk),
+      .core_req_valid(core_req_valid),
+      .core_req_ready(core_req_ready),
+      .core_req_opcode(core_req_opcode),
+      .core_req_addr(core_req_addr),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready)
+  );
+
   // cycle count, stepped on the falling edge so every model sees one value per cycle
   longint cycle_count = 0;
   int idle_cycles = 0;
@@ -830,6 +856,7 @@ module tb_top;
   `include "protocol_tests.svh"
   `include "pref_tests.svh"
   `include "datapath_tests.svh"
+  `include "amo_tests.svh"
 
   initial begin
     int value;
