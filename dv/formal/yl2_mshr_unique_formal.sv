@@ -1,0 +1,333 @@
+module yl2_mshr_unique_formal (
+    input clk,
+    input rst_n,
+
+    // tag pipeline
+    input [41:0] tp_cam_line_t2,
+    input tp_alloc_go_t3,
+    input [1:0] tp_alloc_kind_t3,
+    input [3:0] tp_alloc_way_t3,
+    input [3:0] tp_alloc_src_t3,
+    input [3:0] tp_alloc_opcode_t3,
+    input [1:0] tp_alloc_gnt_state_t3,
+    input tp_alloc_gnt_data_t3,
+    input tp_alloc_gnt_t3,
+    input tp_alloc_credit_t3,
+    input [14:0] tp_alloc_dir_t3,
+    input [7:0] tp_alloc_snp_targets_t3,
+    input tp_alloc_victim_t3,
+    input [41:0] tp_alloc_victim_line_t3,
+    input [14:0] tp_alloc_victim_dir_t3,
+    input tp_alloc_wb_t3,
+    input tp_cmp_ready,
+    input tp_cmp_done_go,
+    input [5:0] tp_cmp_done_idx,
+    input [8:0] tp_gntd_avail,
+    input tp_gntn_ready,
+
+    // memory, data and snoop
+    input mm_rd_ready,
+    input mm_fill_valid,
+    input [4:0] mm_fill_id,
+    input dt_ms_ready,
+    input sn_snp_ready,
+    input sn_done_go,
+    input [5:0] sn_done_idx,
+    input [7:0] sn_done_kept,
+    input sn_done_data
+);
+
+  localparam N = 33;
+  localparam [1:0] KIND_ALLOC = 2'd0;
+  localparam [1:0] KIND_MAINT = 2'd3;
+
+  reg first_cycle = 1'b1;
+  always @(posedge clk) first_cycle <= 1'b0;
+  always @(*) begin
+    if (first_cycle) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  wire ms_cam_hit_t2;
+  wire [5:0] ms_free_count;
+  wire ms_maint_free;
+  wire [5:0] ms_alloc_idx;
+  wire ms_retire_valid;
+  wire [5:0] ms_retire_idx;
+  wire ms_cmp_valid;
+  wire [5:0] ms_cmp_idx;
+  wire ms_rd_valid;
+  wire [4:0] ms_rd_id;
+  wire ms_snp_valid;
+  wire [5:0] ms_snp_idx;
+
+  // the lookup moves from T2 to T3 with its line and its cam result
+  reg [41:0] line_t3_q;
+  reg hit_t3_q;
+  reg alloc_t4_q;
+  reg [41:0] alloc_line_t4_q;
+  reg alloc_victim_t4_q;
+  reg [41:0] alloc_vline_t4_q;
+  wire tp_alloc_valid_t3 = tp_alloc_go_t3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_t4_q <= 1'b0;
+      hit_t3_q   <= 1'b1;
+    end else begin
+      alloc_t4_q <= tp_alloc_valid_t3;
+      hit_t3_q   <= ms_cam_hit_t2;
+    end
+  end
+
+  always @(posedge clk) begin
+    line_t3_q         <= tp_cam_line_t2;
+    alloc_line_t4_q   <= line_t3_q;
+    alloc_victim_t4_q <= tp_alloc_victim_t3;
+    alloc_vline_t4_q  <= tp_alloc_victim_line_t3;
+  end
+
+  // lines held as the harness sees them at the ports
+  reg [N-1:0] held_q;
+  reg [N-1:0] vheld_q;
+  reg [41:0] held_line_q[0:N-1];
+  reg [41:0] held_vline_q[0:N-1];
+  reg [N-1:0] cmp_out_q;
+  reg [N-1:0] snp_out_q;
+  reg [31:0] rd_out_q;
+  reg [31:0] beat1_q;
+
+  // Tag pipeline decisions at the unit boundary: a lookup allocates only after its cam lookup
+  // missed, only when the lookup ahead did not allocate its line or victim, only into a free
+  // entry, and it evicts only a line that no entry holds.
+  reg victim_held;
+  integer e;
+  always @(*) begin
+    victim_held = 1'b0;
+    for (e = 0; e < N; e = e + 1) begin
+      if (held_q[e] && held_line_q[e] == tp_alloc_victim_line_t3) victim_held = 1'b1;
+      if (vheld_q[e] && held_vline_q[e] == tp_alloc_victim_line_t3) victim_held = 1'b1;
+    end
+    if (tp_alloc_valid_t3) begin
+      assume (!hit_t3_q);
+      assume (!(alloc_t4_q && alloc_line_t4_q == line_t3_q));
+      assume (!(alloc_t4_q && alloc_victim_t4_q && alloc_vline_t4_q == line_t3_q));
+      if (tp_alloc_kind_t3 == KIND_MAINT) assume (ms_maint_free);
+      else assume (ms_free_count != 6'd0);
+      if (tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3) begin
+        assume (tp_alloc_victim_line_t3 != line_t3_q);
+        assume (!victim_held);
+        assume (!(alloc_t4_q && alloc_line_t4_q == tp_alloc_victim_line_t3));
+        assume (!(alloc_t4_q && alloc_victim_t4_q && alloc_vline_t4_q == tp_alloc_victim_line_t3));
+      end
+    end
+  end
+
+  // Lines are drawn from 64, enough to fill every entry, so that the solver compares six bits.
+  always @(*) begin
+    assume (tp_cam_line_t2[41:6] == 36'd0);
+    assume (tp_alloc_victim_line_t3[41:6] == 36'd0);
+  end
+
+  // completions, snoop results and fill beats answer only what was sent
+  always @(*) begin
+    if (tp_cmp_done_go) assume (tp_cmp_done_idx < 6'd33 && cmp_out_q[tp_cmp_done_idx]);
+    if (sn_done_go) assume (sn_done_idx < 6'd33 && snp_out_q[sn_done_idx]);
+    if (mm_fill_valid) assume (rd_out_q[mm_fill_id]);
+  end
+
+  wire fill_beat = beat1_q[mm_fill_id];
+
+  yl2_mshr #(
+      .SETS(32)
+  ) u_mshr (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tp_cam_line_t2         (tp_cam_line_t2),
+      .tp_cam_set_t2          (5'd0),
+      .ms_cam_hit_t2          (ms_cam_hit_t2),
+      .ms_cam_idx_t2          (),
+      .ms_cam_victim_t2       (),
+      .ms_cam_mergeable_t2    (),
+      .ms_cam_adopt_t2        (),
+      .ms_set_ways_t2         (),
+      .ms_free_count          (ms_free_count),
+      .ms_maint_free          (ms_maint_free),
+      .tp_alloc_valid_t3      (tp_alloc_valid_t3),
+      .tp_alloc_kind_t3       (tp_alloc_kind_t3),
+      .tp_alloc_line_t3       (line_t3_q),
+      .tp_alloc_set_t3        (5'd0),
+      .tp_alloc_way_t3        (tp_alloc_way_t3),
+      .tp_alloc_src_t3        (tp_alloc_src_t3),
+      .tp_alloc_opcode_t3     (tp_alloc_opcode_t3),
+      .tp_alloc_gnt_state_t3  (tp_alloc_gnt_state_t3),
+      .tp_alloc_gnt_data_t3   (tp_alloc_gnt_data_t3),
+      .tp_alloc_gnt_t3        (tp_alloc_gnt_t3),
+      .tp_alloc_credit_t3     (tp_alloc_credit_t3),
+      .tp_alloc_dir_t3        (tp_alloc_dir_t3),
+      .tp_alloc_snp_targets_t3(tp_alloc_snp_targets_t3),
+      .tp_alloc_snp_opcode_t3 (1'b0),
+      .tp_alloc_victim_t3     (tp_alloc_victim_t3),
+      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3),
+      .tp_alloc_victim_dir_t3 (tp_alloc_victim_dir_t3),
+      .tp_alloc_wb_t3         (tp_alloc_wb_t3),
+      .tp_alloc_wb_idx_t3     (4'd0),
+      .ms_alloc_idx           (ms_alloc_idx),
+      .tp_merge_valid_t3      (1'b0),
+      .tp_merge_idx_t3        (6'd0),
+      .tp_merge_adopt_t3      (1'b0),
+      .ms_retire_valid        (ms_retire_valid),
+      .ms_retire_idx          (ms_retire_idx),
+      .ms_retire_set          (),
+      .ms_cmp_valid           (ms_cmp_valid),
+      .tp_cmp_ready           (tp_cmp_ready),
+      .ms_cmp_idx             (ms_cmp_idx),
+      .ms_cmp_set             (),
+      .ms_cmp_way             (),
+      .ms_cmp_tag_we          (),
+      .ms_cmp_tag_valid       (),
+      .ms_cmp_line            (),
+      .ms_cmp_dir             (),
+      .tp_cmp_done_valid      (tp_cmp_done_go),
+      .tp_cmp_done_idx        (tp_cmp_done_idx),
+      .tp_gntd_avail          (tp_gntd_avail),
+      .tp_gntn_avail          (9'h1ff),
+      .ms_gntd_take           (),
+      .ms_gntd_dest           (),
+      .ms_gntn_valid          (),
+      .tp_gntn_ready          (tp_gntn_ready),
+      .ms_gntn_hdr            (),
+      .ms_rd_valid            (ms_rd_valid),
+      .mm_rd_ready            (mm_rd_ready),
+      .ms_rd_id               (ms_rd_id),
+      .ms_rd_line             (),
+      .mm_fill_valid          (mm_fill_valid),
+      .mm_fill_id             (mm_fill_id),
+      .mm_fill_beat           (fill_beat),
+      .mm_fill_data           (256'd0),
+      .mm_fill_poison         (1'b0),
+      .ms_wb_release_valid    (),
+      .ms_wb_release_idx      (),
+      .ms_fill_valid          (),
+      .ms_fill_set            (),
+      .ms_fill_way            (),
+      .ms_fill_beat           (),
+      .ms_fill_data           (),
+      .ms_fill_poison         (),
+      .ms_fill_write          (),
+      .ms_fill_forward        (),
+      .ms_fill_gnt_hdr        (),
+      .ms_dreq_valid          (),
+      .dt_ms_ready            (dt_ms_ready),
+      .ms_dreq_set            (),
+      .ms_dreq_way            (),
+      .ms_dreq_gnt_hdr        (),
+      .ms_snp_valid           (ms_snp_valid),
+      .sn_snp_ready           (sn_snp_ready),
+      .ms_snp_idx             (ms_snp_idx),
+      .ms_snp_line            (),
+      .ms_snp_targets         (),
+      .ms_snp_opcode          (),
+      .ms_snp_data            (),
+      .ms_snp_to_wb           (),
+      .ms_snp_wb_idx          (),
+      .ms_snp_set             (),
+      .ms_snp_way             (),
+      .ms_snp_forward         (),
+      .ms_snp_gnt_hdr         (),
+      .sn_done_valid          (sn_done_go),
+      .sn_done_idx            (sn_done_idx),
+      .sn_done_kept           (sn_done_kept),
+      .sn_done_data           (sn_done_data),
+      .bk_mshr_busy           ()
+  );
+
+  // port-level record of every entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= {N{1'b0}};
+      vheld_q   <= {N{1'b0}};
+      cmp_out_q <= {N{1'b0}};
+      snp_out_q <= {N{1'b0}};
+      rd_out_q  <= 32'd0;
+      beat1_q   <= 32'd0;
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if (ms_retire_valid && ms_retire_idx == e) begin
+          held_q[e]  <= 1'b0;
+          vheld_q[e] <= 1'b0;
+        end
+        if (tp_cmp_done_go && tp_cmp_done_idx == e) begin
+          vheld_q[e]   <= 1'b0;
+          cmp_out_q[e] <= 1'b0;
+        end
+        if (ms_cmp_valid && tp_cmp_ready && ms_cmp_idx == e) cmp_out_q[e] <= 1'b1;
+        if (sn_done_go && sn_done_idx == e) snp_out_q[e] <= 1'b0;
+        if (ms_snp_valid && sn_snp_ready && ms_snp_idx == e) snp_out_q[e] <= 1'b1;
+        if (tp_alloc_valid_t3 && ms_alloc_idx == e) begin
+          held_q[e]    <= 1'b1;
+          vheld_q[e]   <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
+          cmp_out_q[e] <= 1'b0;
+          snp_out_q[e] <= 1'b0;
+        end
+      end
+      for (e = 0; e < 32; e = e + 1) begin
+        if (ms_rd_valid && mm_rd_ready && ms_rd_id == e) rd_out_q[e] <= 1'b1;
+        if (mm_fill_valid && mm_fill_id == e) begin
+          beat1_q[e] <= !beat1_q[e];
+          if (beat1_q[e]) rd_out_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < N; e = e + 1) begin
+      if (tp_alloc_valid_t3 && ms_alloc_idx == e) begin
+        held_line_q[e]  <= line_t3_q;
+        held_vline_q[e] <= tp_alloc_victim_line_t3;
+      end
+    end
+  end
+
+  // no two entries hold one line, counting victim lines until their completion
+  reg duplicate;
+  reg record_differs;
+  reg [5:0] free_entries;
+  integer i;
+  integer j;
+  always @(*) begin
+    duplicate = 1'b0;
+    record_differs = 1'b0;
+    free_entries = 6'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (u_mshr.act_q[i] && u_mshr.vcam_q[i] && u_mshr.ent_line[i] == u_mshr.ent_vline[i])
+        duplicate = 1'b1;
+      for (j = i + 1; j < N; j = j + 1) begin
+        if (u_mshr.act_q[i] && u_mshr.act_q[j]) begin
+          if (u_mshr.ent_line[i] == u_mshr.ent_line[j]) duplicate = 1'b1;
+          if (u_mshr.vcam_q[j] && u_mshr.ent_line[i] == u_mshr.ent_vline[j]) duplicate = 1'b1;
+          if (u_mshr.vcam_q[i] && u_mshr.ent_vline[i] == u_mshr.ent_line[j]) duplicate = 1'b1;
+          if (u_mshr.vcam_q[i] && u_mshr.vcam_q[j] && u_mshr.ent_vline[i] == u_mshr.ent_vline[j])
+            duplicate = 1'b1;
+        end
+      end
+      if (held_q[i] != u_mshr.act_q[i] || vheld_q[i] != (u_mshr.act_q[i] && u_mshr.vcam_q[i]))
+        record_differs = 1'b1;
+      if (held_q[i] && held_line_q[i] != u_mshr.ent_line[i]) record_differs = 1'b1;
+      if (vheld_q[i] && held_vline_q[i] != u_mshr.ent_vline[i]) record_differs = 1'b1;
+      if (held_q[i] && held_line_q[i][41:6] != 36'd0) record_differs = 1'b1;
+      if (vheld_q[i] && held_vline_q[i][41:6] != 36'd0) record_differs = 1'b1;
+      if (i < 32 && !u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !first_cycle) begin
+      one_entry_per_line : assert (!duplicate);
+      entries_as_allocated : assert (!record_differs);
+      free_count_matches : assert (ms_free_count == free_entries);
+    end
+  end
+
+endmodule

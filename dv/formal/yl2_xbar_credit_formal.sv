@@ -1,0 +1,560 @@
+module yl2_xbar_credit_formal (
+    input clk,
+    input rst_n,
+
+    // core 0
+    input core_req_valid,
+    input [3:0] core_req_opcode,
+    input [47:0] core_req_addr,
+    input core_req_two_beats,
+    input core_req_last,
+    input pf_req_valid,
+    input [47:0] pf_req_addr,
+    input core_snp_ready,
+    input core_gnt_ready,
+    input core_ack_valid,
+    input [41:0] core_ack_line,
+
+    // sources 1 to 8
+    input [8:0] other_req_valid,
+    input [17:0] other_req_bank,
+    input [8:0] other_req_last,
+    input [7:0] other_evict_valid,
+    input [15:0] other_evict_bank,
+    input [7:0] other_evict_last,
+
+    // bank models
+    input [3:0] req_free,
+    input [3:0] evict_free,
+    input [3:0] snp_go,
+    input [3:0] snp_opcode,
+    input [159:0] snp_line_high,
+    input [3:0] gntd_go,
+    input [15:0] gntd_dest,
+    input [7:0] gntd_state,
+    input [159:0] gntd_line_high,
+    input [3:0] gntn_go,
+    input [15:0] gntn_dest,
+    input [7:0] gntn_state,
+    input [159:0] gntn_line_high
+);
+
+  `include "yl2_defs.vh"
+
+  reg first_cycle = 1'b1;
+  always @(posedge clk) first_cycle <= 1'b0;
+  always @(*) begin
+    if (first_cycle) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // core 0 request channel is held until taken, both beats to one line
+  reg req_wait_q;
+  reg req_second_q;
+  reg [3:0] req_opcode_q;
+  reg [47:0] req_addr_q;
+  reg req_two_beats_q;
+  reg req_last_q;
+  wire core_req_ready;
+  wire core_req_transfer = core_req_valid && core_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q   <= 1'b0;
+      req_second_q <= 1'b0;
+    end else begin
+      req_wait_q <= core_req_valid && !core_req_ready;
+      if (core_req_transfer) req_second_q <= !core_req_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (core_req_valid) begin
+      req_opcode_q    <= core_req_opcode;
+      req_addr_q      <= core_req_addr;
+      req_two_beats_q <= core_req_two_beats;
+      req_last_q      <= core_req_last;
+    end
+  end
+
+  always @(*) begin
+    if (!first_cycle && req_wait_q) begin
+      assume (core_req_valid);
+      assume (core_req_opcode == req_opcode_q && core_req_addr == req_addr_q &&
+              core_req_two_beats == req_two_beats_q && core_req_last == req_last_q);
+    end
+    if (!first_cycle && req_second_q && core_req_valid) begin
+      assume (core_req_opcode == req_opcode_q && core_req_addr == req_addr_q && core_req_last);
+    end
+    if (!req_second_q) assume (core_req_last == !core_req_two_beats);
+  end
+
+`ifdef RESPONSE_SIDE
+  always @(*) assume (core_ack_line < 42'd8);
+`endif
+
+  // crossbar and core port 0
+  wire [8:0] src_req_valid;
+  wire [8:0] src_req_ready;
+  wire [17:0] src_req_bank;
+  wire [557:0] src_req_hdr;
+  wire [8:0] src_req_last;
+  wire [35:0] src_req_credit;
+  wire [7:0] src_evict_valid;
+  wire [7:0] src_evict_ready;
+  wire [15:0] src_evict_bank;
+  wire [495:0] src_evict_hdr;
+  wire [7:0] src_evict_last;
+  wire [31:0] src_evict_credit;
+  wire [31:0] dst_snp_credit;
+  wire [35:0] dst_gntd_credit;
+  wire [35:0] dst_gntn_credit;
+  wire [31:0] dst_snp_valid;
+  wire [171:0] dst_snp_hdr;
+  wire [35:0] dst_gntd_valid;
+  wire [211:0] dst_gntd_hdr;
+  wire [3:0] dst_gntd_last;
+  wire [35:0] dst_gntn_valid;
+  wire [211:0] dst_gntn_hdr;
+  wire [3:0] xb_req_valid;
+  wire [247:0] xb_req_hdr;
+  wire [3:0] xb_req_last;
+  wire [3:0] xb_evict_valid;
+  wire [247:0] xb_evict_hdr;
+  wire [3:0] xb_evict_last;
+  wire [31:0] xb_snp_credit;
+  wire [35:0] xb_gntd_credit;
+  wire [35:0] xb_gntn_credit;
+  wire [35:0] bk_req_credit;
+  wire [31:0] bk_evict_credit;
+  wire [3:0] bk_snp_valid;
+  wire [31:0] bk_snp_targets;
+  wire [171:0] bk_snp_hdr;
+  wire [3:0] bk_gntd_valid;
+  wire [211:0] bk_gntd_hdr;
+  wire [3:0] bk_gntd_last;
+  wire [3:0] bk_gntn_valid;
+  wire [211:0] bk_gntn_hdr;
+
+  wire cp_req_valid;
+  wire [1:0] cp_req_bank;
+  wire [61:0] cp_req_hdr;
+  wire cp_req_last;
+  wire cp_evict_valid;
+  wire [1:0] cp_evict_bank;
+  wire [61:0] cp_evict_hdr;
+  wire cp_evict_last;
+  wire cp_pf_ready;
+  wire core_snp_valid;
+  wire [41:0] core_snp_line;
+  wire core_gnt_valid;
+  wire [41:0] core_gnt_line;
+  wire core_gnt_has_data;
+  wire core_gnt_last;
+  wire [3:0] cp_snp_credit;
+  wire [3:0] cp_gntd_credit;
+  wire [3:0] cp_gntn_credit;
+
+  genvar s;
+  genvar b;
+
+  // other sources name themselves in the header
+  assign src_req_valid = {other_req_valid[8:1], cp_req_valid};
+  assign src_req_bank = {other_req_bank[17:2], cp_req_bank};
+  assign src_req_last = {other_req_last[8:1], cp_req_last};
+  assign src_evict_valid = {other_evict_valid[7:1], cp_evict_valid};
+  assign src_evict_bank = {other_evict_bank[15:2], cp_evict_bank};
+  assign src_evict_last = {other_evict_last[7:1], cp_evict_last};
+  assign src_req_hdr[61:0] = cp_req_hdr;
+  assign src_evict_hdr[61:0] = cp_evict_hdr;
+  generate
+    for (s = 1; s < YL2_SRCS; s = s + 1) begin : gen_other_req
+      localparam [3:0] SRC_ID = s;
+      assign src_req_hdr[s*62+:62] = {SRC_ID, 58'd0};
+    end
+    for (s = 1; s < YL2_CORES; s = s + 1) begin : gen_other_evict
+      localparam [3:0] SRC_ID = s;
+      assign src_evict_hdr[s*62+:62] = {SRC_ID, 58'd0};
+    end
+  endgenerate
+
+  // only core 0 has buffers, the other destinations return nothing
+  assign dst_snp_credit = {28'd0, cp_snp_credit};
+  assign dst_gntd_credit = {32'd0, cp_gntd_credit};
+  assign dst_gntn_credit = {32'd0, cp_gntn_credit};
+
+  yl2_xbar u_xbar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .src_req_valid   (src_req_valid),
+      .src_req_ready   (src_req_ready),
+      .src_req_bank    (src_req_bank),
+      .src_req_hdr     (src_req_hdr),
+      .src_req_data    ({9 * 256{1'b0}}),
+      .src_req_mask    ({9 * 32{1'b0}}),
+      .src_req_poison  (9'd0),
+      .src_req_last    (src_req_last),
+      .src_req_credit  (src_req_credit),
+      .src_evict_valid (src_evict_valid),
+      .src_evict_ready (src_evict_ready),
+      .src_evict_bank  (src_evict_bank),
+      .src_evict_hdr   (src_evict_hdr),
+      .src_evict_data  ({8 * 256{1'b0}}),
+      .src_evict_poison(8'd0),
+      .src_evict_last  (src_evict_last),
+      .src_evict_credit(src_evict_credit),
+      .src_srsp_valid  (8'd0),
+      .src_srsp_ready  (),
+      .src_srsp_bank   (16'd0),
+      .src_srsp_hdr    ({8 * 47{1'b0}}),
+      .src_srsp_data   ({8 * 256{1'b0}}),
+      .src_srsp_poison (8'd0),
+      .src_srsp_last   (8'd0),
+      .dst_snp_credit  (dst_snp_credit),
+      .dst_gntd_credit (dst_gntd_credit),
+      .dst_gntn_credit (dst_gntn_credit),
+      .dst_snp_valid   (dst_snp_valid),
+      .dst_snp_hdr     (dst_snp_hdr),
+      .dst_gntd_valid  (dst_gntd_valid),
+      .dst_gntd_hdr    (dst_gntd_hdr),
+      .dst_gntd_data   (),
+      .dst_gntd_poison (),
+      .dst_gntd_last   (dst_gntd_last),
+      .dst_gntn_valid  (dst_gntn_valid),
+      .dst_gntn_hdr    (dst_gntn_hdr),
+      .xb_req_valid    (xb_req_valid),
+      .xb_req_hdr      (xb_req_hdr),
+      .xb_req_data     (),
+      .xb_req_mask     (),
+      .xb_req_poison   (),
+      .xb_req_last     (xb_req_last),
+      .xb_evict_valid  (xb_evict_valid),
+      .xb_evict_hdr    (xb_evict_hdr),
+      .xb_evict_data   (),
+      .xb_evict_poison (),
+      .xb_evict_last   (xb_evict_last),
+      .xb_srsp_valid   (),
+      .xb_srsp_hdr     (),
+      .xb_srsp_data    (),
+      .xb_srsp_poison  (),
+      .xb_srsp_last    (),
+      .xb_snp_credit   (xb_snp_credit),
+      .xb_gntd_credit  (xb_gntd_credit),
+      .xb_gntn_credit  (xb_gntn_credit),
+      .bk_req_credit   (bk_req_credit),
+      .bk_evict_credit (bk_evict_credit),
+      .bk_snp_valid    (bk_snp_valid),
+      .bk_snp_targets  (bk_snp_targets),
+      .bk_snp_hdr      (bk_snp_hdr),
+      .bk_gntd_valid   (bk_gntd_valid),
+      .bk_gntd_hdr     (bk_gntd_hdr),
+      .bk_gntd_data    ({4 * 256{1'b0}}),
+      .bk_gntd_poison  (4'd0),
+      .bk_gntd_last    (bk_gntd_last),
+      .bk_gntn_valid   (bk_gntn_valid),
+      .bk_gntn_hdr     (bk_gntn_hdr)
+  );
+
+  yl2_cport #(
+      .SRC(0)
+  ) u_cport (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (1'b1),
+      .core_req_valid    (core_req_valid),
+      .core_req_ready    (core_req_ready),
+      .core_req_opcode   (core_req_opcode),
+      .core_req_addr     (core_req_addr),
+      .core_req_amo_op   (4'd0),
+      .core_req_amo_size (1'b0),
+      .core_req_two_beats(core_req_two_beats),
+      .core_req_data     (256'd0),
+      .core_req_mask     (32'd0),
+      .core_req_poison   (1'b0),
+      .core_req_last     (core_req_last),
+      .core_snp_valid    (core_snp_valid),
+      .core_snp_ready    (core_snp_ready),
+      .core_snp_opcode   (),
+      .core_snp_line     (core_snp_line),
+      .core_srsp_valid   (1'b0),
+      .core_srsp_ready   (),
+      .core_srsp_line    (42'd0),
+      .core_srsp_state   (1'b0),
+      .core_srsp_has_data(1'b0),
+      .core_srsp_data    (256'd0),
+      .core_srsp_poison  (1'b0),
+      .core_srsp_last    (1'b0),
+      .core_gnt_valid    (core_gnt_valid),
+      .core_gnt_ready    (core_gnt_ready),
+      .core_gnt_line     (core_gnt_line),
+      .core_gnt_opcode   (),
+      .core_gnt_state    (),
+      .core_gnt_has_data (core_gnt_has_data),
+      .core_gnt_error    (),
+      .core_gnt_data     (),
+      .core_gnt_poison   (),
+      .core_gnt_last     (core_gnt_last),
+      .core_ack_valid    (core_ack_valid),
+      .core_ack_ready    (),
+      .core_ack_line     (core_ack_line),
+      .cp_req_valid      (cp_req_valid),
+      .xb_req_ready      (src_req_ready[0]),
+      .cp_req_bank       (cp_req_bank),
+      .cp_req_hdr        (cp_req_hdr),
+      .cp_req_data       (),
+      .cp_req_mask       (),
+      .cp_req_poison     (),
+      .cp_req_last       (cp_req_last),
+      .cp_evict_valid    (cp_evict_valid),
+      .xb_evict_ready    (src_evict_ready[0]),
+      .cp_evict_bank     (cp_evict_bank),
+      .cp_evict_hdr      (cp_evict_hdr),
+      .cp_evict_data     (),
+      .cp_evict_poison   (),
+      .cp_evict_last     (cp_evict_last),
+      .cp_srsp_valid     (),
+      .xb_srsp_ready     (1'b0),
+      .cp_srsp_bank      (),
+      .cp_srsp_hdr       (),
+      .cp_srsp_data      (),
+      .cp_srsp_poison    (),
+      .cp_srsp_last      (),
+      .xb_req_credit     ({src_req_credit[3], src_req_credit[2], src_req_credit[1], src_req_credit[0]}),
+      .xb_evict_credit   ({src_evict_credit[3], src_evict_credit[2], src_evict_credit[1], src_evict_credit[0]}),
+      .xb_snp_valid      (dst_snp_valid[3:0]),
+      .xb_snp_hdr        (dst_snp_hdr),
+      .xb_gntd_valid     (dst_gntd_valid[3:0]),
+      .xb_gntd_hdr       (dst_gntd_hdr),
+      .xb_gntd_data      ({4 * 256{1'b0}}),
+      .xb_gntd_poison    (4'd0),
+      .xb_gntd_last      (dst_gntd_last),
+      .xb_gntn_valid     (dst_gntn_valid[3:0]),
+      .xb_gntn_hdr       (dst_gntn_hdr),
+      .cp_snp_credit     (cp_snp_credit),
+      .cp_gntd_credit    (cp_gntd_credit),
+      .cp_gntn_credit    (cp_gntn_credit),
+      .cp_train_valid    (),
+      .cp_train_addr     (),
+      .pf_req_valid      (pf_req_valid),
+      .pf_req_addr       (pf_req_addr),
+      .cp_pf_ready       (cp_pf_ready)
+  );
+
+  // first beats of core 0 at the crossbar input
+  reg lane_req_second_q;
+  reg lane_evict_second_q;
+  wire lane_req_transfer = cp_req_valid && src_req_ready[0];
+  wire lane_evict_transfer = cp_evict_valid && src_evict_ready[0];
+  wire lane_req_first = lane_req_transfer && !lane_req_second_q;
+  wire lane_evict_first = lane_evict_transfer && !lane_evict_second_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_req_second_q   <= 1'b0;
+      lane_evict_second_q <= 1'b0;
+    end else begin
+      if (lane_req_transfer) lane_req_second_q <= !cp_req_last;
+      if (lane_evict_transfer) lane_evict_second_q <= !cp_evict_last;
+    end
+  end
+
+  // per bank: request side sinks, response side sources
+  generate
+    for (b = 0; b < YL2_BANKS; b = b + 1) begin : gen_bank
+      localparam [1:0] BANK_ID = b;
+
+      // request lane sink
+      reg req_second_q;
+      reg req_sent_q;
+      reg req_return_q;
+      reg [3:0] req_held_q;
+      wire req_arrive = xb_req_valid[b] && !req_second_q && xb_req_hdr[b*62+58+:4] == 4'd0;
+      wire req_return = req_free[b] && req_held_q != 4'd0;
+
+      // eviction lane sink
+      reg evict_second_q;
+      reg evict_sent_q;
+      reg evict_return_q;
+      reg [3:0] evict_held_q;
+      wire evict_arrive = xb_evict_valid[b] && !evict_second_q && xb_evict_hdr[b*62+58+:4] == 4'd0;
+      wire evict_return = evict_free[b] && evict_held_q != 4'd0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          req_second_q   <= 1'b0;
+          req_sent_q     <= 1'b0;
+          req_return_q   <= 1'b0;
+          req_held_q     <= 4'd0;
+          evict_second_q <= 1'b0;
+          evict_sent_q   <= 1'b0;
+          evict_return_q <= 1'b0;
+          evict_held_q   <= 4'd0;
+        end else begin
+          if (xb_req_valid[b]) req_second_q <= !xb_req_last[b];
+          req_sent_q   <= lane_req_first && cp_req_bank == BANK_ID;
+          req_return_q <= req_return;
+          req_held_q   <= req_held_q + {3'd0, req_arrive} - {3'd0, req_return};
+          if (xb_evict_valid[b]) evict_second_q <= !xb_evict_last[b];
+          evict_sent_q   <= lane_evict_first && cp_evict_bank == BANK_ID;
+          evict_return_q <= evict_return;
+          evict_held_q   <= evict_held_q + {3'd0, evict_arrive} - {3'd0, evict_return};
+        end
+      end
+
+      assign bk_req_credit[b*9+:9] = {8'd0, req_return};
+      assign bk_evict_credit[b*8+:8] = {7'd0, evict_return};
+
+      // snoops to core 0, the line naming its bank
+      wire snp_avail;
+      wire [1:0] snp_count;
+      reg snp_sent_q;
+      reg snp_return_q;
+      reg [3:0] snp_held_q;
+      wire snp_arrive = dst_snp_valid[b];
+      wire snp_leave = core_snp_valid && core_snp_ready && core_snp_line[1:0] == BANK_ID;
+
+      assign bk_snp_valid[b] = snp_go[b] && snp_avail;
+      assign bk_snp_targets[b*8+:8] = 8'd1;
+      assign bk_snp_hdr[b*43+:43] = {snp_opcode[b], snp_line_high[b*40+:40], BANK_ID};
+
+      yl2_credit #(
+          .MAX(YL2_SNP_SLOTS)
+      ) u_snp_credit (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .take (bk_snp_valid[b]),
+          .give (xb_snp_credit[b*8]),
+          .avail(snp_avail),
+          .count(snp_count)
+      );
+
+      // grants with data, two beats with one header
+      wire gntd_avail;
+      wire [2:0] gntd_count;
+      reg gntd_second_q;
+      reg [52:0] gntd_hdr_q;
+      reg gntd_sent_q;
+      reg gntd_return_q;
+      reg [3:0] gntd_held_q;
+      wire [52:0] gntd_new_hdr = {
+        gntd_dest[b*4+:4], 1'b0, gntd_state[b*2+:2], 4'd0, gntd_line_high[b*40+:40], BANK_ID
+      };
+      wire gntd_new_core0 = gntd_dest[b*4+:4] == 4'd0;
+      wire gntd_start = gntd_go[b] && !gntd_second_q && (!gntd_new_core0 || gntd_avail);
+      wire gntd_end = gntd_go[b] && gntd_second_q;
+      wire gntd_arrive = dst_gntd_valid[b] && !dst_gntd_last[b];
+      wire gntd_leave = core_gnt_valid && core_gnt_ready && core_gnt_has_data && core_gnt_last &&
+          core_gnt_line[1:0] == BANK_ID;
+
+      always @(*) assume (gntd_dest[b*4+:4] < 4'd9 && gntn_dest[b*4+:4] < 4'd9);
+
+`ifdef RESPONSE_SIDE
+      // two lines per bank, enough for a snoop to meet a grant of its own line or another
+      always @(*) begin
+        assume (snp_line_high[b*40+:40] < 40'd2);
+        assume (gntd_line_high[b*40+:40] < 40'd2);
+        assume (gntn_line_high[b*40+:40] < 40'd2);
+      end
+`endif
+
+      assign bk_gntd_valid[b] = gntd_start || gntd_end;
+      assign bk_gntd_last[b] = gntd_second_q;
+      assign bk_gntd_hdr[b*53+:53] = gntd_second_q ? gntd_hdr_q : gntd_new_hdr;
+
+      yl2_credit #(
+          .MAX(YL2_GNTD_SLOTS)
+      ) u_gntd_credit (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .take (gntd_start && gntd_new_core0),
+          .give (xb_gntd_credit[b*9]),
+          .avail(gntd_avail),
+          .count(gntd_count)
+      );
+
+      // grants without data
+      wire gntn_avail;
+      wire [2:0] gntn_count;
+      reg gntn_sent_q;
+      reg gntn_return_q;
+      reg [3:0] gntn_held_q;
+      wire gntn_new_core0 = gntn_dest[b*4+:4] == 4'd0;
+      wire gntn_arrive = dst_gntn_valid[b];
+      wire gntn_leave = core_gnt_valid && core_gnt_ready && !core_gnt_has_data &&
+          core_gnt_line[1:0] == BANK_ID;
+
+      assign bk_gntn_valid[b] = gntn_go[b] && (!gntn_new_core0 || gntn_avail);
+      assign bk_gntn_hdr[b*53+:53] = {
+        gntn_dest[b*4+:4], 1'b0, gntn_state[b*2+:2], 4'd0, gntn_line_high[b*40+:40], BANK_ID
+      };
+
+      yl2_credit #(
+          .MAX(YL2_GNTN_SLOTS)
+      ) u_gntn_credit (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .take (bk_gntn_valid[b] && gntn_new_core0),
+          .give (xb_gntn_credit[b*9]),
+          .avail(gntn_avail),
+          .count(gntn_count)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          snp_sent_q    <= 1'b0;
+          snp_return_q  <= 1'b0;
+          snp_held_q    <= 4'd0;
+          gntd_second_q <= 1'b0;
+          gntd_sent_q   <= 1'b0;
+          gntd_return_q <= 1'b0;
+          gntd_held_q   <= 4'd0;
+          gntn_sent_q   <= 1'b0;
+          gntn_return_q <= 1'b0;
+          gntn_held_q   <= 4'd0;
+        end else begin
+          snp_sent_q   <= bk_snp_valid[b];
+          snp_return_q <= cp_snp_credit[b];
+          snp_held_q   <= snp_held_q + {3'd0, snp_arrive} - {3'd0, snp_leave};
+          if (gntd_start) gntd_second_q <= 1'b1;
+          else if (gntd_end) gntd_second_q <= 1'b0;
+          gntd_sent_q   <= gntd_start && gntd_new_core0;
+          gntd_return_q <= cp_gntd_credit[b];
+          gntd_held_q   <= gntd_held_q + {3'd0, gntd_arrive} - {3'd0, gntd_leave};
+          gntn_sent_q   <= bk_gntn_valid[b] && gntn_new_core0;
+          gntn_return_q <= cp_gntn_credit[b];
+          gntn_held_q   <= gntn_held_q + {3'd0, gntn_arrive} - {3'd0, gntn_leave};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (gntd_start) gntd_hdr_q <= gntd_new_hdr;
+      end
+
+      // credits held, in flight and in use add up to the buffer depth
+      wire [3:0] req_total = {1'b0, u_cport.gen_bank[b].u_req_credit.count_q} + {3'd0, req_sent_q} +
+          req_held_q + {3'd0, req_return_q};
+      wire [3:0] evict_total = {2'b0, u_cport.gen_bank[b].u_evict_credit.count_q} +
+          {3'd0, evict_sent_q} + evict_held_q + {3'd0, evict_return_q};
+      wire [3:0] snp_total = {2'b0, snp_count} + {3'd0, snp_sent_q} + snp_held_q + {3'd0, snp_return_q};
+      wire [3:0] gntd_total = {1'b0, gntd_count} + {3'd0, gntd_sent_q} + gntd_held_q +
+          {3'd0, gntd_return_q};
+      wire [3:0] gntn_total = {1'b0, gntn_count} + {3'd0, gntn_sent_q} + gntn_held_q +
+          {3'd0, gntn_return_q};
+
+      always @(posedge clk) begin
+        if (rst_n && !first_cycle) begin
+`ifdef REQUEST_SIDE
+          req_credits_kept : assert (req_total == 4'd4 && req_held_q <= 4'd4);
+          evict_credits_kept : assert (evict_total == 4'd2 && evict_held_q <= 4'd2);
+`endif
+`ifdef RESPONSE_SIDE
+          snp_credits_kept : assert (snp_total == 4'd2 && snp_held_q <= 4'd2);
+          gntd_credits_kept : assert (gntd_total == 4'd4 && gntd_held_q <= 4'd4);
+          gntn_credits_kept : assert (gntn_total == 4'd4 && gntn_held_q <= 4'd4);
+`endif
+        end
+      end
+    end
+  endgenerate
+
+endmodule
