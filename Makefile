@@ -107,6 +107,18 @@ mutants:
 mutants-top:
 	MUTANT_OUT=$(abspath $(BUILD))/mutants-top bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
+# The top-level list runs once more with coverage on. Failing runs are left to make test, and
+# the report fails when a run wrote no coverage data.
+COVERAGE_BUILD := $(BUILD)/cov
+COVERAGE_JOBS ?= $(TEST_JOBS)
+
+.PHONY: coverage
+
+coverage:
+	-COVERAGE=1 BUILD_JOBS=$(COVERAGE_JOBS) JOBS=$(COVERAGE_JOBS) bash $(TOP_SCRIPT) $(COVERAGE_BUILD)
+	python3 dv/cov/report.py --expect $(COVERAGE_BUILD)/cov/runs.txt --merged $(COVERAGE_BUILD)/coverage.dat \
+	  $(COVERAGE_BUILD)/cov > $(COVERAGE_BUILD)/report.txt; status=$$?; cat $(COVERAGE_BUILD)/report.txt; exit $$status
+
 .PHONY: synth
 
 # full design on ASAP7, outside CI

@@ -5,6 +5,8 @@
 # configurations, OPT sets the C++ optimization of the code that runs every cycle (default -O1)
 # and OPT_SLOW that of the code that runs once (default -O0).
 # TOP_FILES="a.sv b.sv" replaces rtl/yl2.f and SVA_FILES replaces dv/sva/*.sv (bring-up only).
+# COVERAGE=1 builds with line and user coverage and the cover points of dv/cov, and each run
+# writes its data to cov/NAME_CONFIG_SEED.dat in the build folder.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -16,6 +18,7 @@ build_jobs=${BUILD_JOBS:-$(nproc)}
 filter=${TESTS:-.}
 opt_fast=${OPT:--O1}
 opt_slow=${OPT_SLOW:--O0}
+coverage=${COVERAGE:-0}
 
 # parameter string to a configuration name
 config_of() {
@@ -76,10 +79,18 @@ source_digest() {
     if [ -n "${TOP_FILES:-}" ]; then echo "$TOP_FILES" | tr ' ' '\n'; else
       list_files rtl/yl2.f; fi
     ls rtl/include/* dv/tb/* dv/tests/*.svh dv/model/*.c ${SVA_FILES:-dv/sva/*.sv} dv/sva/*.svh
+    [ "$coverage" = 1 ] && ls dv/cov/*.sv
   } | sort -u)
-  (cd "$root" && cat $files 2>/dev/null; echo "$files $opt_fast $opt_slow $(sources)") | sha1sum |
-    cut -d' ' -f1
+  (cd "$root" && cat $files 2>/dev/null; echo "$files $opt_fast $opt_slow $(sources)"
+    [ "$coverage" = 1 ] && echo "${coverage_flags[*]}") | sha1sum | cut -d' ' -f1
 }
+
+# Only the coverage build reports combinational loops (UNOPTFLAT) through the miss entry index
+# and the data line buffer take, a scheduling warning, so it is not made fatal there.
+coverage_flags=()
+if [ "$coverage" = 1 ]; then
+  coverage_flags=(--coverage-line --coverage-user -Wno-UNOPTFLAT $(cd "$root" && ls dv/cov/*.sv))
+fi
 
 build_config() {
   local key=$1 threads=$2
@@ -111,7 +122,8 @@ build_config() {
     -GIOP_EN="${iop#i}" \
     $(sources) \
     dv/tb/tb_pkg.sv $(testbench_files) \
-    ${SVA_FILES:-dv/sva/*.sv} $(model_files)) > "$dir/build.log" 2>&1
+    ${SVA_FILES:-dv/sva/*.sv} ${coverage_flags[@]+"${coverage_flags[@]}"} $(model_files)) \
+    > "$dir/build.log" 2>&1
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$dir/obj/sim" ]; then
     echo "build of $key failed, see $dir/build.log"
@@ -160,6 +172,11 @@ done
 wait
 
 mkdir -p "$build/logs"
+# every entry's coverage file is listed, so a run that writes none is found by the report
+if [ "$coverage" = 1 ]; then
+  mkdir -p "$build/cov"
+  : > "$build/cov/runs.txt"
+fi
 jobs_file=$build/jobs.txt
 results=$build/results.txt
 : > "$jobs_file"
@@ -168,6 +185,12 @@ for entry in "${entries[@]}"; do
   read -r name params seed cycles extra <<< "$entry"
   key=$(config_of "$params")
   log=$build/logs/${name}_${key}_${seed}.log
+  if [ "$coverage" = 1 ]; then
+    cover=$build/cov/${name}_${key}_${seed}.dat
+    rm -f "$cover"
+    echo "$cover" >> "$build/cov/runs.txt"
+    extra="${extra:-} +verilator+coverage+file+$cover"
+  fi
   if [ ! -f "$build/$key/built" ]; then
     echo "FAIL $name $params seed $seed (build failed)" | tee -a "$results"
   else

@@ -13,6 +13,12 @@ rtl=(rtl/bank/yl2_data.v rtl/bank/yl2_data_sub.v rtl/bank/yl2_data_alu.v
      rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v
      rtl/lib/yl2_ram_sp.v rtl/lib/yl2_ram_1r1w.v)
 status=0
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$out/cov"
+fi
 
 result() {
   if [ "$2" -eq 0 ]; then echo "PASS $1"; return; fi
@@ -34,7 +40,8 @@ build() {
   local name=$1
   shift
   verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 -CFLAGS -O0 \
-    +incdir+rtl/include --top-module tb_data -Mdir "$out/obj_$name" -o tb_data "$@" \
+    +incdir+rtl/include --top-module tb_data -Mdir "$out/obj_$name" -o tb_data \
+    ${cover[@]+"${cover[@]}"} "$@" \
     dv/unit/data/tb_data.sv dv/sva/yl2_data_sva.sv "${rtl[@]}" > "$out/build_$name.log" 2>&1
 }
 
@@ -59,7 +66,8 @@ run() {
   local config=$1 test=$2 seed=$3
   local log="$out/${config}_${test}_${seed}.log"
   timeout 1800 "$out/obj_$config/tb_data" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    ${cover[@]+"+verilator+coverage+file+$out/cov/${config}_${test}_$seed.dat"} > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log"; then rc=0; else rc=1; tail -5 "$log"; fi
   result "$config/$test seed $seed" $rc

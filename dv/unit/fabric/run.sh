@@ -4,6 +4,12 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=$(mkdir -p "${1:-$root/build/fabric}" && cd "${1:-$root/build/fabric}" && pwd)
 cd "$root"
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$out/cov"
+fi
 
 fabric_sources=(
   dv/unit/fabric/tb_fabric_pkg.sv
@@ -75,7 +81,7 @@ build_bench() {
   verilator --binary --assert --timing --x-initial unique \
     --top-module "$top" +incdir+rtl/include \
     --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 -CFLAGS "${OPT:--O1}" \
-    "$@" > "$out/${name}_build.log" 2>&1
+    ${cover[@]+"${cover[@]}"} "$@" > "$out/${name}_build.log" 2>&1
 }
 
 declare -A build_pid=()
@@ -119,7 +125,8 @@ for entry in "${fabric_tests[@]}"; do
   log="$out/${name}_${seed}.log"
   rc=0
   "$out/fabric_obj/tb_fabric" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" +cycles="$cycles" > "$log" 2>&1 || rc=1
+    +test="$name" +seed="$seed" +cycles="$cycles" \
+    ${cover[@]+"+verilator+coverage+file+$out/cov/fabric_${name}_$seed.dat"} > "$log" 2>&1 || rc=1
   grep -q "^PASS $name seed $seed" "$log" || rc=1
   verdict $rc "fabric $name seed $seed" "$log"
 done
@@ -130,7 +137,9 @@ for entry in "${iop_tests[@]}"; do
   log="$out/iop_${name}_${seed}.log"
   rc=0
   "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" > "$log" 2>&1 || rc=1
+    +test="$name" +seed="$seed" \
+    ${cover[@]+"+verilator+coverage+file+$out/cov/iop_${name}_$seed.dat"} \
+    > "$log" 2>&1 || rc=1
   grep -q "^PASS iop $name seed $seed" "$log" || rc=1
   verdict $rc "iop $name seed $seed" "$log"
 done

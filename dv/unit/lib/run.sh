@@ -9,6 +9,12 @@ cd "$root" || exit 1
 
 seed=11
 failures=0
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$build/cov"
+fi
 
 verilate=(verilator --binary -j 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique -Irtl/include)
 lib=(rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_rst_sync.v
@@ -72,11 +78,13 @@ run_test() {
   local dir="$build/$name"
   rm -rf "$dir"
   mkdir -p "$dir"
-  if ! "${verilate[@]}" --top-module "$top" -Mdir "$dir/obj" -o tb "$@" >"$dir/build.log" 2>&1; then
+  if ! "${verilate[@]}" ${cover[@]+"${cover[@]}"} --top-module "$top" -Mdir "$dir/obj" -o tb "$@" \
+    >"$dir/build.log" 2>&1; then
     report "$name" 1 "$dir/build.log"
     return
   fi
-  "$dir/obj/tb" +verilator+seed+$seed +verilator+rand+reset+2 >"$dir/sim.log" 2>&1
+  "$dir/obj/tb" +verilator+seed+$seed +verilator+rand+reset+2 \
+    ${cover[@]+"+verilator+coverage+file+$build/cov/$name.dat"} >"$dir/sim.log" 2>&1
   grep -q "^TEST PASSED" "$dir/sim.log" && ! grep -qE "^%Error|Assertion failed" "$dir/sim.log"
   report "$name" $? "$dir/sim.log"
 }

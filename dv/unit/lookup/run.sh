@@ -4,12 +4,19 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${1:-$root/build/unitverif/lookup}
 mkdir -p "$build"
 cd "$root"
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$build/cov"
+fi
 
 tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_lookup --Mdir "$build" -o tb_lookup \
+  ${cover[@]+"${cover[@]}"} \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_ram_1r1w.v \
   rtl/lib/yl2_ram_sp.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v \
   rtl/bank/yl2_repl.v rtl/bank/yl2_dir.v rtl/bank/yl2_tagpipe_inq.v \
@@ -24,7 +31,8 @@ failed=0
 for t in $tests; do
   for s in $seeds; do
     log="$build/$t.$s.log"
-    timeout 900 "$build/tb_lookup" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 > "$log" 2>&1
+    timeout 900 "$build/tb_lookup" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 \
+      ${cover[@]+"+verilator+coverage+file+$build/cov/$t.$s.dat"} > "$log" 2>&1
     if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
       echo "PASS: $t seed $s"
       passed=$((passed + 1))

@@ -6,6 +6,12 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-$root/build/lib/mem}")
 cd "$root" || exit 1
 
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$build/cov"
+fi
 failures=0
 sources=(dv/unit/mem/tb_mem.sv dv/unit/mem/axi_mem_slave.sv rtl/bank/yl2_mem.v
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_ram_1r1w.v
@@ -21,7 +27,8 @@ run() {
   local dir="$build/$name"
   rm -rf "$dir"
   mkdir -p "$dir"
-  if ! "${verilate[@]}" "$@" -Mdir "$dir/obj" -o tb "${sources[@]}" >"$dir/build.log" 2>&1; then
+  if ! "${verilate[@]}" ${cover[@]+"${cover[@]}"} "$@" -Mdir "$dir/obj" -o tb "${sources[@]}" \
+    >"$dir/build.log" 2>&1; then
     echo "FAIL $name (see $dir/build.log)"
     failures=$((failures + 1))
     if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
@@ -29,7 +36,8 @@ run() {
   fi
   local seed
   for seed in 11 12 13; do
-    "$dir/obj/tb" +verilator+seed+$seed +verilator+rand+reset+2 >"$dir/sim_$seed.log" 2>&1
+    "$dir/obj/tb" +verilator+seed+$seed +verilator+rand+reset+2 \
+      ${cover[@]+"+verilator+coverage+file+$build/cov/${name}_$seed.dat"} >"$dir/sim_$seed.log" 2>&1
     if grep -q "^TEST PASSED" "$dir/sim_$seed.log" &&
       ! grep -qE "^%Error|Assertion failed" "$dir/sim_$seed.log"; then
       echo "PASS $name seed $seed"

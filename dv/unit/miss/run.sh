@@ -4,12 +4,18 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${1:-$root/build/unitverif/miss}
 mkdir -p "$build"
 cd "$root"
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$build/cov"
+fi
 
 tests="mix snoop_heavy credit_wait fill_storm one_set maintenance"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
-  +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss \
+  +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss ${cover[@]+"${cover[@]}"} \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
   rtl/bank/yl2_mshr.v rtl/bank/yl2_snoop.v \
   dv/sva/yl2_mshr_sva.sv dv/sva/yl2_snoop_sva.sv \
@@ -22,7 +28,8 @@ failed=0
 for t in $tests; do
   for s in $seeds; do
     log="$build/$t.$s.log"
-    timeout 900 "$build/tb_miss" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 > "$log" 2>&1
+    timeout 900 "$build/tb_miss" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 \
+      ${cover[@]+"+verilator+coverage+file+$build/cov/$t.$s.dat"} > "$log" 2>&1
     if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
       echo "PASS: $t seed $s"
       passed=$((passed + 1))

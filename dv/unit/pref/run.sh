@@ -11,9 +11,15 @@ tests="stride_pos1 stride_neg1 stride_pos3 stream_up stream_down random mixed st
   disable degree_max throttle backpressure reset_mid"
 seeds="1 2 3"
 failures=0
+# COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder
+cover=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line -Wno-UNOPTFLAT)
+  mkdir -p "$build/cov"
+fi
 
 if ! verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
-  +incdir+rtl/include --top-module tb_pref -Mdir "$build/obj" -o tb_pref \
+  +incdir+rtl/include --top-module tb_pref -Mdir "$build/obj" -o tb_pref ${cover[@]+"${cover[@]}"} \
   dv/unit/pref/pref_model.sv rtl/fabric/yl2_pref.v dv/unit/pref/tb_pref.sv >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
   echo "FAIL build (see $build/build.log)"
@@ -24,7 +30,8 @@ for test in $tests; do
   for seed in $seeds; do
     log="$build/${test}_$seed.log"
     timeout 600 "$build/obj/tb_pref" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 >"$log" 2>&1
+      +verilator+rand+reset+2 ${cover[@]+"+verilator+coverage+file+$build/cov/${test}_$seed.dat"} \
+      >"$log" 2>&1
     if [ $? -eq 0 ] && grep -q "^PASS $test seed=$seed" "$log" && ! grep -qE "^FAIL|%Error|Assertion failed" "$log"; then
       echo "PASS $test seed $seed"
     else

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Merge Verilator coverage data and report line, branch and cover point figures for rtl/."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+BRANCH_ARMS = {"if", "else", "elsif", "case"}
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+
+class CheckError(Exception):
+    pass
+
+
+def relative(path):
+    if os.path.isabs(path):
+        path = os.path.relpath(path, ROOT)
+    while path.startswith("./"):
+        path = path[2:]
+    return path
+
+
+def read_exclusions(path):
+    rules = []
+    if not os.path.isfile(path):
+        raise CheckError(f"exclusion file {path} is missing")
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3:
+                raise CheckError(f"{path}:{number}: an exclusion needs a file, lines and a reason")
+            pattern, lines, reason = fields
+            if lines == "*":
+                first, last = 0, sys.maxsize
+            else:
+                match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
+                if not match:
+                    raise CheckError(f"{path}:{number}: cannot read the line range '{lines}'")
+                first = int(match.group(1))
+                last = int(match.group(2) or first)
+            rules.append((pattern, first, last, reason))
+    return rules
+
+
+def excluded(rules, path, line):
+    for pattern, first, last, _ in rules:
+        if fnmatch.fnmatch(path, pattern) and first <= line <= last:
+            return True
+    return False
+
+
+def merge(inputs, merged):
+    command = ["verilator_coverage", "--write", merged] + inputs
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except FileNotFoundError:
+        raise CheckError("verilator_coverage is not on PATH")
+    if result.returncode != 0 or not os.path.isfile(merged):
+        raise CheckError("verilator_coverage failed:\n" + result.stdout + result.stderr)
+
+
+def parse(path):
+    points = []
+    with open(path, encoding="utf-8", errors="strict") as handle:
+        header = handle.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise CheckError(f"{path} is not a Verilator coverage file")
+        for number, text in enumerate(handle, 2):
+            text = text.rstrip("\n")
+            if not text:
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                raise CheckError(f"{path}:{number}: cannot parse '{text[:80]}'")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            for key in ("t", "f", "l"):
+                if key not in fields:
+                    raise CheckError(f"{path}:{number}: point without '{key}'")
+            fields["count"] = int(match.group(2))
+            fields["f"] = relative(fields["f"])
+            points.append(fields)
+    return points
+
+
+def instance_key(hierarchy):
+    # generate loop indices are merged, so every copy of one queue or point counts as one
+    hierarchy = re.sub(r"__BRA__[^_]*__KET__", "[*]", hierarchy)
+    return re.sub(r"\[\d+\]", "[*]", hierarchy)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def source_lines(point):
+    spans = point.get("S", point["l"])
+    lines = []
+    for span in spans.split(","):
+        if "-" in span:
+            first, last = span.split("-")
+            lines.extend(range(int(first), int(last) + 1))
+        elif span:
+            lines.append(int(span))
+    return lines or [int(point["l"])]
+
+
+def unhit_areas(unhit_lines):
+    areas = []
+    for path, lines in unhit_lines.items():
+        ordered = sorted(set(lines))
+        start = previous = None
+        for line in ordered:
+            if start is None:
+                start = previous = line
+            elif line <= previous + 3:
+                previous = line
+            else:
+                areas.append((previous - start + 1, path, start, previous))
+                start = previous = line
+        if start is not None:
+            areas.append((previous - start + 1, path, start, previous))
+    return sorted(areas, key=lambda area: (-area[0], area[1], area[2]))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("inputs", nargs="+", help="coverage files or folders holding them")
+    parser.add_argument("--expect", action="append", default=[],
+                        help="file listing the coverage files that the runs must have written")
+    parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/cov/exclusions.txt"))
+    parser.add_argument("--merged", default="coverage.dat", help="merged coverage file to write")
+    parser.add_argument("--areas", type=int, default=25, help="largest unhit areas to list")
+    options = parser.parse_args()
+
+    inputs = []
+    for item in options.inputs:
+        if os.path.isdir(item):
+            inputs.extend(sorted(glob.glob(os.path.join(item, "**", "*.dat"), recursive=True)))
+        elif os.path.isfile(item):
+            inputs.append(item)
+        else:
+            raise CheckError(f"{item} does not exist")
+    merged_path = os.path.abspath(options.merged)
+    inputs = [path for path in inputs if os.path.abspath(path) != merged_path]
+    for listing in options.expect:
+        if not os.path.isfile(listing):
+            raise CheckError(f"run list {listing} is missing")
+        with open(listing) as handle:
+            for expected in handle.read().split():
+                if not os.path.isfile(expected):
+                    raise CheckError(f"run without coverage data: {expected}")
+    if not inputs:
+        raise CheckError("no coverage files found")
+
+    rules = read_exclusions(options.exclusions)
+    merge(inputs, options.merged)
+    points = parse(options.merged)
+
+    # code points of rtl/, merged over instances and configurations
+    code = {}
+    for point in points:
+        path = point["f"]
+        if point["t"] not in ("line", "branch") or not path.startswith("rtl/"):
+            continue
+        line = int(point["l"])
+        if excluded(rules, path, line):
+            continue
+        comment = point.get("o", "")
+        is_branch = point["t"] == "branch" or comment in BRANCH_ARMS
+        key = (path, line, point.get("n", ""), comment, point["t"])
+        if key in code:
+            code[key]["count"] += point["count"]
+        else:
+            code[key] = {"count": point["count"], "branch": is_branch, "line": point["t"] == "line",
+                         "lines": source_lines(point)}
+    if not code:
+        raise CheckError("the coverage data holds no line or branch point of rtl/")
+
+    files = defaultdict(lambda: [0, 0, 0, 0])
+    unhit = defaultdict(list)
+    unhit_lines = defaultdict(list)
+    for (path, line, _, comment, kind), point in sorted(code.items()):
+        figures = files[path]
+        hit = point["count"] > 0
+        if point["line"]:
+            figures[0] += hit
+            figures[1] += 1
+        if point["branch"]:
+            figures[2] += hit
+            figures[3] += 1
+        if not hit:
+            unhit[path].append(f"{line} {comment or kind}")
+            unhit_lines[path].extend(point["lines"])
+
+    line_hit = sum(f[0] for f in files.values())
+    line_total = sum(f[1] for f in files.values())
+    branch_hit = sum(f[2] for f in files.values())
+    branch_total = sum(f[3] for f in files.values())
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+
+    print(f"coverage files merged: {len(inputs)}")
+    print(f"line coverage of rtl/: {line_hit} of {line_total} points, {line_percent:.1f}% "
+          f"(target {TARGET:.0f}%{', missed' if line_percent < TARGET else ''})")
+    print(f"branch coverage of rtl/: {branch_hit} of {branch_total} points, {branch_percent:.1f}% "
+          f"(target {TARGET:.0f}%{', missed' if branch_percent < TARGET else ''})")
+    print()
+    print(f"{'file':44} {'lines':>15} {'branches':>15}")
+    for path, figures in sorted(files.items()):
+        print(f"{path:44} {figures[0]:5}/{figures[1]:5} {percent(figures[0], figures[1]):5.1f}% "
+              f"{figures[2]:5}/{figures[3]:5} {percent(figures[2], figures[3]):5.1f}%")
+    print()
+    below = [path for path, figures in sorted(files.items())
+             if percent(figures[0], figures[1]) < TARGET or
+             (figures[3] and percent(figures[2], figures[3]) < TARGET)]
+    print(f"files under {TARGET:.0f}% in lines or branches: {len(below)}")
+    for path in below:
+        print(f"  {path}")
+    print()
+    print(f"largest unhit areas (consecutive source lines with no hit point):")
+    for size, path, first, last in unhit_areas(unhit_lines)[:options.areas]:
+        print(f"  {path}:{first}-{last} ({size} lines)")
+    print()
+    print("unhit points (line and kind):")
+    for path in sorted(unhit):
+        print(f"  {path}: " + ", ".join(unhit[path]))
+    print()
+
+    # cover points of the test plan
+    cover = {}
+    for point in points:
+        if point["t"] not in ("user", "covergroup") or not point["f"].startswith("dv/cov/"):
+            continue
+        if point["t"] == "covergroup":
+            name = point.get("h", point.get("bin", ""))
+        else:
+            name = instance_key(point.get("h", point.get("o", "")))
+        key = (point["f"], name)
+        cover[key] = cover.get(key, 0) + point["count"]
+    if not cover:
+        raise CheckError("the coverage data holds no cover point of dv/cov")
+    cover_hit = sum(1 for count in cover.values() if count > 0)
+    print(f"cover points and bins of dv/cov: {cover_hit} of {len(cover)} hit, "
+          f"{percent(cover_hit, len(cover)):.1f}%")
+    groups = defaultdict(lambda: [0, 0])
+    for (path, name), count in cover.items():
+        group = name.split(".")[0] if "." in name and not name.startswith("tb_top") else os.path.basename(path)
+        groups[group][0] += count > 0
+        groups[group][1] += 1
+    for group, (hit, total) in sorted(groups.items()):
+        print(f"  {group:40} {hit:4}/{total:4}")
+    print()
+    print("unhit cover points and bins:")
+    for (path, name), count in sorted(cover.items()):
+        if count == 0:
+            print(f"  {path}: {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except CheckError as error:
+        print(f"coverage report FAILED: {error}", file=sys.stderr)
+        sys.exit(1)
