@@ -11,6 +11,7 @@ import sys
 from collections import defaultdict
 
 TARGET = 90.0
+# Verilator types some decision arms as line points and names them by these comments
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
@@ -117,7 +118,14 @@ def source_lines(point):
     return lines or [int(point["l"])]
 
 
-def unhit_areas(unhit_lines):
+def spans(lines):
+    result = []
+    for size, _, first, last in unhit_areas({"": lines}, gap=1):
+        result.append((first, last))
+    return [f"{first}" if first == last else f"{first}-{last}" for first, last in sorted(result)]
+
+
+def unhit_areas(unhit_lines, gap=3):
     areas = []
     for path, lines in unhit_lines.items():
         ordered = sorted(set(lines))
@@ -125,7 +133,7 @@ def unhit_areas(unhit_lines):
         for line in ordered:
             if start is None:
                 start = previous = line
-            elif line <= previous + 3:
+            elif line <= previous + gap:
                 previous = line
             else:
                 areas.append((previous - start + 1, path, start, previous))
@@ -148,7 +156,10 @@ def main():
     inputs = []
     for item in options.inputs:
         if os.path.isdir(item):
-            inputs.extend(sorted(glob.glob(os.path.join(item, "**", "*.dat"), recursive=True)))
+            found = sorted(glob.glob(os.path.join(item, "**", "*.dat"), recursive=True))
+            if not found:
+                raise CheckError(f"{item} holds no coverage file")
+            inputs.extend(found)
         elif os.path.isfile(item):
             inputs.append(item)
         else:
@@ -170,40 +181,38 @@ def main():
     points = parse(options.merged)
 
     # code points of rtl/, merged over instances and configurations
-    code = {}
+    code_lines = {}
+    branches = {}
     for point in points:
         path = point["f"]
         if point["t"] not in ("line", "branch") or not path.startswith("rtl/"):
             continue
-        line = int(point["l"])
-        if excluded(rules, path, line):
-            continue
+        count = point["count"]
+        for line in source_lines(point):
+            if not excluded(rules, path, line):
+                code_lines[(path, line)] = code_lines.get((path, line), 0) + count
         comment = point.get("o", "")
-        is_branch = point["t"] == "branch" or comment in BRANCH_ARMS
-        key = (path, line, point.get("n", ""), comment, point["t"])
-        if key in code:
-            code[key]["count"] += point["count"]
-        else:
-            code[key] = {"count": point["count"], "branch": is_branch, "line": point["t"] == "line",
-                         "lines": source_lines(point)}
-    if not code:
+        if point["t"] == "branch" or comment in BRANCH_ARMS:
+            line = int(point["l"])
+            if not excluded(rules, path, line):
+                key = (path, line, point.get("n", ""), comment)
+                branches[key] = branches.get(key, 0) + count
+    if not code_lines:
         raise CheckError("the coverage data holds no line or branch point of rtl/")
 
     files = defaultdict(lambda: [0, 0, 0, 0])
     unhit = defaultdict(list)
     unhit_lines = defaultdict(list)
-    for (path, line, _, comment, kind), point in sorted(code.items()):
-        figures = files[path]
-        hit = point["count"] > 0
-        if point["line"]:
-            figures[0] += hit
-            figures[1] += 1
-        if point["branch"]:
-            figures[2] += hit
-            figures[3] += 1
-        if not hit:
-            unhit[path].append(f"{line} {comment or kind}")
-            unhit_lines[path].extend(point["lines"])
+    for (path, line), count in sorted(code_lines.items()):
+        files[path][0] += count > 0
+        files[path][1] += 1
+        if count == 0:
+            unhit_lines[path].append(line)
+    for (path, line, _, comment), count in sorted(branches.items()):
+        files[path][2] += count > 0
+        files[path][3] += 1
+        if count == 0:
+            unhit[path].append(f"{line} {comment}")
 
     line_hit = sum(f[0] for f in files.values())
     line_total = sum(f[1] for f in files.values())
@@ -213,9 +222,9 @@ def main():
     branch_percent = percent(branch_hit, branch_total)
 
     print(f"coverage files merged: {len(inputs)}")
-    print(f"line coverage of rtl/: {line_hit} of {line_total} points, {line_percent:.1f}% "
+    print(f"line coverage of rtl/: {line_hit} of {line_total} lines, {line_percent:.1f}% "
           f"(target {TARGET:.0f}%{', missed' if line_percent < TARGET else ''})")
-    print(f"branch coverage of rtl/: {branch_hit} of {branch_total} points, {branch_percent:.1f}% "
+    print(f"branch coverage of rtl/: {branch_hit} of {branch_total} arms, {branch_percent:.1f}% "
           f"(target {TARGET:.0f}%{', missed' if branch_percent < TARGET else ''})")
     print()
     print(f"{'file':44} {'lines':>15} {'branches':>15}")
@@ -234,30 +243,38 @@ def main():
     for size, path, first, last in unhit_areas(unhit_lines)[:options.areas]:
         print(f"  {path}:{first}-{last} ({size} lines)")
     print()
-    print("unhit points (line and kind):")
+    print("unhit source lines:")
+    for path in sorted(unhit_lines):
+        print(f"  {path}: " + ", ".join(spans(unhit_lines[path])))
+    print()
+    print("unhit branch arms (line and kind):")
     for path in sorted(unhit):
         print(f"  {path}: " + ", ".join(unhit[path]))
     print()
 
     # cover points of the test plan
     cover = {}
+    groups_of = {}
     for point in points:
         if point["t"] not in ("user", "covergroup") or not point["f"].startswith("dv/cov/"):
             continue
         if point["t"] == "covergroup":
             name = point.get("h", point.get("bin", ""))
+            group = name.split(".")[0]
         else:
             name = instance_key(point.get("h", point.get("o", "")))
+            group = os.path.basename(point["f"]) + " cover properties"
         key = (point["f"], name)
         cover[key] = cover.get(key, 0) + point["count"]
+        groups_of[key] = group
     if not cover:
         raise CheckError("the coverage data holds no cover point of dv/cov")
     cover_hit = sum(1 for count in cover.values() if count > 0)
     print(f"cover points and bins of dv/cov: {cover_hit} of {len(cover)} hit, "
           f"{percent(cover_hit, len(cover)):.1f}%")
     groups = defaultdict(lambda: [0, 0])
-    for (path, name), count in cover.items():
-        group = name.split(".")[0] if "." in name and not name.startswith("tb_top") else os.path.basename(path)
+    for key, count in cover.items():
+        group = groups_of[key]
         groups[group][0] += count > 0
         groups[group][1] += 1
     for group, (hit, total) in sorted(groups.items()):
