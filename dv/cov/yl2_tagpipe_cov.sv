@@ -24,6 +24,9 @@ module yl2_tagpipe_cov #(
     input        t3_race_any,
     input        t3_race_set,
     input        t3_race_wb,
+    input        t3_same_line,
+    input        t4_alloc_valid,
+    input        t4_merge_valid,
     input [ 1:0] done_action_t3,
     input [ 1:0] done_wait_t3,
     input        done_ecc_t3,
@@ -53,7 +56,11 @@ module yl2_tagpipe_cov #(
     input       tp_cmp_ready,
     input [8:0] tp_gntd_avail,
     input [8:0] tp_gntn_avail,
-    input       dt_hold
+    input       dt_hold,
+    input [7:0] sn_block_src,
+    input       ms_gntd_take,
+    input [3:0] ms_gntd_dest,
+    input [$clog2(SETS)-1:0] ms_cmp_set
 );
 
   localparam SW = $clog2(SETS);
@@ -409,6 +416,20 @@ module yl2_tagpipe_cov #(
   data_queue_hold :
   cover property (@(posedge clk) disable iff (!rst_n) dt_hold);
 
+  // design review cases
+  review_same_line_behind_allocation :
+  cover property (@(posedge clk) disable iff (!rst_n) request_t3 && t3_same_line && t4_alloc_valid);
+  review_same_line_behind_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) request_t3 && t3_same_line && t4_merge_valid);
+  review_completion_meets_lookup_of_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_cmp_valid && tp_cmp_ready && t3_valid && t3_hdr[8+:SW] == ms_cmp_set);
+  review_snoop_waits_for_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) sn_block_src != 8'd0);
+  review_entry_grant_while_snoop_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_gntd_take && !ms_gntd_dest[3] && sn_block_src[ms_gntd_dest[2:0]]);
+
 endmodule
 
 bind yl2_tagpipe yl2_tagpipe_cov #(
@@ -435,6 +456,9 @@ bind yl2_tagpipe yl2_tagpipe_cov #(
     .t3_race_any           (u_dec.t3_race_any),
     .t3_race_set           (u_dec.t3_race_set),
     .t3_race_wb            (u_dec.t3_race_wb),
+    .t3_same_line          (u_dec.t3_same_line),
+    .t4_alloc_valid        (u_dec.t4_alloc_valid),
+    .t4_merge_valid        (u_dec.t4_merge_valid),
     .done_action_t3        (u_dec.done_action_t3),
     .done_wait_t3          (u_dec.done_wait_t3),
     .done_ecc_t3           (u_dec.done_ecc_t3),
@@ -460,5 +484,9 @@ bind yl2_tagpipe yl2_tagpipe_cov #(
     .tp_cmp_ready          (tp_cmp_ready),
     .tp_gntd_avail         (tp_gntd_avail),
     .tp_gntn_avail         (tp_gntn_avail),
-    .dt_hold               (dt_hold)
+    .dt_hold               (dt_hold),
+    .sn_block_src          (sn_block_src),
+    .ms_gntd_take          (ms_gntd_take),
+    .ms_gntd_dest          (ms_gntd_dest),
+    .ms_cmp_set            (ms_cmp_set)
 );

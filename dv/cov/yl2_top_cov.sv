@@ -28,6 +28,7 @@ module yl2_top_cov (
     input [  7:0] core_gnt_last,
     input [  7:0] core_ack_valid,
     input [  7:0] core_ack_ready,
+    input [335:0] core_ack_line,
 
     input [3:0] cs_flush_start,
     input [3:0] bk_flush_done,
@@ -101,6 +102,7 @@ module yl2_top_cov (
     cp_error: coverpoint gnt_error;
     cp_poison: coverpoint gnt_poison;
     x_form: cross cp_opcode, cp_state, cp_data;
+    x_opcode_poison: cross cp_opcode, cp_poison;
   endgroup
 
   covergroup top_request_cg;
@@ -476,6 +478,41 @@ module yl2_top_cov (
       end
     end
   end
+
+  // design review cases: a request accepted in the first cycle of ready after reset, and a snoop
+  // delivered shortly after the acknowledgement it waited for
+  logic ready_seen;
+  logic [41:0] acked_line[0:7];
+  logic [3:0] acked_age[0:7];
+  logic [7:0] snoop_after_ack;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_seen <= 1'b0;
+      for (int core = 0; core < 8; core++) acked_age[core] <= 4'd0;
+    end else begin
+      if (core_req_ready != 8'd0) ready_seen <= 1'b1;
+      for (int core = 0; core < 8; core++) begin
+        if (ack_fire[core]) begin
+          acked_line[core] <= core_ack_line[42*core+:42];
+          acked_age[core]  <= 4'd8;
+        end else if (acked_age[core] != 4'd0) begin
+          acked_age[core] <= acked_age[core] - 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (int core = 0; core < 8; core++)
+      snoop_after_ack[core] = snp_fire[core] && acked_age[core] != 4'd0 &&
+          core_snp_line[42*core+:42] == acked_line[core];
+  end
+
+  review_first_access_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) !ready_seen && req_fire != 8'd0);
+  review_snoop_after_acknowledge :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_after_ack != 8'd0);
 
   irq_raised :
   cover property (@(posedge clk) disable iff (!rst_n) irq);
