@@ -46,7 +46,8 @@ Figures
 A line point is one Verilator ``line`` point: a block of statements, or one
 arm of an ``if`` or ``case``. A branch point is one arm of an ``if``, ``else``,
 ``case`` item or conditional operator (Verilator types ``line`` with the
-comments ``if``, ``elsif``, ``else`` and ``case``, and type ``branch``). Points
+comments ``if``, ``elsif``, ``else`` and ``case``, and type ``branch``). Continuous assignments carry no line point, so only their conditional
+operators are measured, as branches. Points
 are merged over instances and configurations, so a line of ``yl2_cport`` is hit
 when any of the eight core ports hits it in any configuration. The target is
 90% of each over ``rtl``, with the exclusions below.
@@ -66,9 +67,12 @@ Exclusions
 ~~~~~~~~~~
 
 Every exclusion is a line of ``dv/cov/exclusions.txt``: a file pattern, a
-line or line range (``*`` for the whole file) and the reason. The simulation
+line or line range (``*`` for the whole file, ``function:NAME`` for the lines
+of one function, found in the source at report time) and the reason. The simulation
 models of the ASAP7 macros under ``rtl/macro`` are excluded, because synthesis
-replaces them with the macros.
+replaces them with the macros. The functions that compute the SECDED check
+matrices are excluded, because they are called only to set localparams, so
+Verilator evaluates them while elaborating and their counters never run.
 
 Cover points
 ~~~~~~~~~~~~
@@ -132,6 +136,44 @@ interface specification, rather than read from the decision.
      - ``yl2_lib_cov.sv``
      - the library modules' ports, one point per instance path, with generate
        loop indices merged
+
+The cases of the design review are observed by these points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design review case
+     - cover points
+   * - two lookups of one line one to three cycles apart
+     - ``review_same_line_behind_allocation``, ``review_same_line_behind_merge``
+   * - T4 write and completion write in one cycle
+     - ``completion_queue_full``, ``review_completion_meets_lookup_of_set``
+   * - snoop overtaking a grant through the crossbar
+     - ``review_snoop_waits_for_grant``, ``review_snoop_after_acknowledge``
+   * - fill overwriting a victim that is not yet out
+     - victim bins ``dirty``, ``shared`` and ``owned``, park bin
+       ``writeback_entry``, ``review_dirty_victim_parks_for_writeback``
+   * - request parked for a grant credit on a bank that only hits
+     - grant credit pool points, park and wake bins
+   * - uncorrectable or stuck tag or state error, service right after reset
+     - ``tagpipe_ecc_cg``, ``review_first_access_after_reset``
+   * - poison lost through an L1 or an Atomic
+     - grant ``x_opcode_poison`` bins
+   * - 33-bit tag at 128 sets
+     - none, no configuration of the list has 128 sets
+   * - miss rate budget
+     - miss entry pool full, ``perf_stream`` figures
+   * - victim array read after the L1's snoop data
+     - ``review_victim_array_after_snoop_data``,
+       ``review_victim_snoop_data_after_array``
+   * - RRPV aging restoring an old directory word
+     - ``review_completion_meets_lookup_of_set``
+   * - snoop overtaking a grant of a miss entry
+     - ``review_entry_grant_while_snoop_waits``
+   * - stuck correctable tag bit seen again on the replay
+     - ``tagpipe_ecc_cg`` cross bin ``tag_corrected`` by replayed
+   * - way taken out of use leaving a class without ways
+     - ``last_way_in_service``
 
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero

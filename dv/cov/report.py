@@ -43,6 +43,11 @@ def read_exclusions(path):
             pattern, lines, reason = fields
             if lines == "*":
                 first, last = 0, sys.maxsize
+            elif lines.startswith("function:"):
+                for path in sorted(glob.glob(os.path.join(ROOT, pattern))) or [pattern]:
+                    first, last = function_span(path, lines[len("function:"):], f"{path}:{number}")
+                    rules.append((relative(path), first, last, reason))
+                continue
             else:
                 match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
                 if not match:
@@ -51,6 +56,19 @@ def read_exclusions(path):
                 last = int(match.group(2) or first)
             rules.append((pattern, first, last, reason))
     return rules
+
+
+def function_span(path, name, where):
+    if not os.path.isfile(path):
+        raise CheckError(f"{where}: {path} does not exist")
+    first = None
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if first is None and re.match(rf"\s*function\b.*\b{re.escape(name)}\s*[;(]", text):
+                first = number
+            elif first is not None and re.match(r"\s*endfunction\b", text):
+                return first, number
+    raise CheckError(f"{where}: function {name} not found in {path}")
 
 
 def excluded(rules, path, line):
