@@ -112,3 +112,31 @@ mutants-top:
 # full design on ASAP7, outside CI
 synth:
 	bash syn/run.sh $(BUILD)/synth
+
+.PHONY: pnr pnr-report
+
+# One bank unit at 128 sets on ASAP7 (UNIT=yl2_snoop), or every unit one after
+# another, smallest first, followed by the report. Outside CI.
+PNR_UNITS := yl2_repl yl2_snoop yl2_dir yl2_mem yl2_mshr yl2_data yl2_tagpipe
+PNR_RUNS ?= $(BUILD)
+UNIT ?=
+
+pnr:
+	@failed=0; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  bash syn/pnr/run.sh $$unit finish $(PNR_RUNS)/pnr_$$unit || failed=1; \
+	done; \
+	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS))) || failed=1; \
+	exit $$failed
+
+pnr-report:
+	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS)))
+
+.PHONY: netlist-test netlist-reset
+
+# yl2_snoop netlist in the miss unit testbench (Verilator) and out of reset from X (Icarus), outside CI
+netlist-test:
+	bash syn/pnr/netlist.sh test $(BUILD)/netlist_yl2_snoop
+
+netlist-reset:
+	bash syn/pnr/netlist.sh reset $(BUILD)/netlist_yl2_snoop

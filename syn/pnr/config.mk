@@ -1,0 +1,45 @@
+# OpenROAD flow configuration of one bank unit, chosen by UNIT. syn/pnr/run.sh
+# sets YL2_SRC (a copy of the tree) and YL2_FILES (the expanded file list).
+UNIT ?= yl2_snoop
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(YL2_FILES)
+export VERILOG_INCLUDE_DIRS = $(YL2_SRC)/rtl/include
+export VERILOG_DEFINES = -D YL2_SYNTH
+export SDC_FILE = $(YL2_SRC)/syn/pnr/constraint.sdc
+
+# One bank at 128 KiB, set only where the unit has the parameter. The
+# netlist test takes the set count of its unit testbench instead.
+PNR_SETS ?= 128
+SETS_UNITS = yl2_tagpipe yl2_mshr yl2_snoop yl2_data yl2_dir
+export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS))
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# slow corner for synthesis and setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# per-corner slack and the routed net count, written at the end of the flow
+export POST_FINAL_REPORT_TCL = $(YL2_SRC)/syn/pnr/signoff.tcl

@@ -1,0 +1,31 @@
+set clk_period 2353
+
+# The combinational yl2_repl has no clock port, so its paths are timed
+# against a virtual clock of the same period.
+if {[llength [get_ports -quiet clk]]} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+} else {
+  create_clock -name clk -period $clk_period
+}
+
+# Wire delays are not known before routing, so setup takes 10% of the
+# period as uncertainty. Hold takes 20 ps for clock skew.
+set_clock_uncertainty -setup [expr {$clk_period * 0.10}] [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Unit boundary budget. Every input is launched and every output captured
+# by a flop in a neighbouring unit of the bank, with at most 30% of the
+# period outside the unit on either side and at least 5% for hold.
+set io_max [expr {$clk_period * 0.30}]
+set io_min [expr {$clk_period * 0.05}]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+
+set_input_delay -clock clk -max $io_max $inputs
+set_input_delay -clock clk -min $io_min $inputs
+set_output_delay -clock clk -max $io_max $outputs
+set_output_delay -clock clk -min $io_min $outputs
+
+# port drive and load (fF), a small buffer in and a few gate inputs out
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 $outputs
