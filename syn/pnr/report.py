@@ -30,7 +30,7 @@ class ReportError(Exception):
 
 
 def last_stage(base):
-    done = [s for s in STAGES if os.path.isfile(os.path.join(base, "results", f"{s}.odb"))]
+    done = [s for s in STAGES if os.path.isfile(os.path.join(base, f"{s}.odb"))]
     return done[-1] if done else "none"
 
 

@@ -59,7 +59,7 @@ foreach corner $::env(CORNERS) {
         -group_path_count 20 -endpoint_path_count 1 -slack_max 0 -sort_by_slack] {
       puts $out [format "failing %s %s slack %s from %s to %s" $corner \
         [expr {$check eq "max" ? "setup" : "hold"}] \
-        [sta::format_time [get_property $path slack] 1] \
+        [format %.1f [get_property $path slack]] \
         [get_full_name [get_property $path startpoint]] \
         [get_full_name [get_property $path endpoint]]]
     }

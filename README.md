@@ -66,6 +66,8 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make soak` | long random runs of `dv/tests/soak.txt` (not in CI) |
 | `make model` | the Murphi models with rumur (not in CI) |
 | `make synth` | full-design synthesis for ASAP7 and timing at 2,353 ps (not in CI, see below) |
+| `make pnr` | place and route of one bank at 128 sets for ASAP7, unit by unit (`UNIT=yl2_snoop` for one), and the report of each unit (not in CI, `syn/README.rst`) |
+| `make netlist-test`, `make netlist-reset` | the synthesized `yl2_snoop` netlist in the miss unit testbench, and out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
 
 `.ci/run` installs the packages it needs and runs `make lint` first. It then
 runs `make test-top` (the top-level half of `make test`) beside `make elab`
