@@ -77,9 +77,10 @@ Icarus Verilog, ccache and a C compiler. Every Verilator C++ compile goes
 through ccache, whose cache is kept in `build/ccache`. A mutant row stops at
 its first failing case (`FAIL_FAST=1` for the unit scripts), and a unit
 testbench that passed in `make test` on the same commit is not run again as
-the baseline. The top-level suite builds four configurations (the default
+the baseline. The top-level suite builds five configurations (the default
 build and the build with all four options left out, each at 512 and at 32
-sets) once each, 611 to 662 CPU-seconds per configuration in the last CI run.
+sets, and the default build at 128 sets) once each, 611 to 662 CPU-seconds
+per configuration in the last CI run before the 128-set build was added.
 The code that runs every cycle is compiled at `-O1` and the code that runs
 once at `-O0`. The tests and the L1 model are static class methods, so
 Verilator compiles each of them once instead of inlining it at every call.
@@ -230,4 +231,6 @@ Weaknesses found and not yet fixed:
   model has two cores, and the pipeline model one set and a depth of 30 steps
   (`doc/protocol_model.rst`).
 - Two mutants are waived as equivalent (`dv/mutants/waivers.txt`).
-- Nothing has been run at 128 sets.
+- At 128 sets only `random`, `random_small`, `flush_idle` and
+  `flush_traffic` run (seed 1 each, all passed, 101 to 165 s each on a loaded
+  machine, and 561 CPU-seconds for the build).
