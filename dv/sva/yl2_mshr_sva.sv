@@ -217,10 +217,11 @@ module yl2_mshr_sva #(
     end else begin
       for (int e = 0; e < N; e++) begin
         if (rel_pending[e]) begin
-          if (!((cmp_valid_q && !tp_cmp_ready && cmp_idx_q == e) ||
-                (cmp_valid_q && cmp_idx_q != e) || (cmp_load && cmp_gidx != e) || adopting[e]))
+          if (!((cmp_valid_q && !tp_cmp_ready && int'(cmp_idx_q) == e) ||
+                (cmp_valid_q && int'(cmp_idx_q) != e) || (cmp_load && int'(cmp_gidx) != e) ||
+                adopting[e]))
             rel_cycles[e]++;
-          if (cmp_push && cmp_idx_q == e) begin
+          if (cmp_push && int'(cmp_idx_q) == e) begin
             release_within_bound : assert (rel_cycles[e] <= 1);
             if ((!gnt_q[e] || gnt_done_q[e]) && !snp_need_q[e] && !snp_wait_q[e] && !rls_need_q[e])
               release_with_completion : assert (early_release);
