@@ -841,12 +841,19 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
   atomic->amo_old = old[word];
   record_recent(entry, atomic);
   if ((atomic->absorbed >> word) & 1) return;
-  result = op_apply(atomic, word, old[word]);
-  if (!word_equal(result, old[word])) note_overwrite(state, op_mask(atomic, word));
 
+  // An Atomic that leaves its word unchanged is only a read, and observations granted before it
+  // may lie after it in the order.
+  result = op_apply(atomic, word, old[word]);
+  if (word_equal(result, old[word])) return;
+  note_overwrite(state, op_mask(atomic, word));
+
+  // The word held the old value at the Atomic's place, which a read in flight may have seen
+  // even where the writes that made it were placed only now.
   saved = *state;
   next_count = group_enter(state, word, atomic, next);
   if (next_count) {
+    set_current(state, &old[word], 1);
     set_current(state, next, next_count);
     return;
   }
@@ -869,6 +876,7 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
           place_op(pending[i], word);
           note_overwrite(state, op_mask(pending[i], word));
         }
+      set_current(state, &old[word], 1);
       set_current(state, next, next_count);
       return;
     }
@@ -886,6 +894,7 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
       state->group_base[0] = old[word];
       state->group[state->group_count] = *atomic;
       state->group[state->group_count++].entered = now;
+      set_current(state, &old[word], 1);
       set_current(state, &result, 1);
       return;
     }

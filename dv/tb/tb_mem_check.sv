@@ -107,8 +107,8 @@ module tb_mem_check
         reads_checked++;
         if (!requested.exists(line) && !prefetch_reach(line))
           yl2_ref_fail(-1, longint'({line, 6'd0}), $sformatf(
-                       "bank %0d reads a line that no requester asked for%s", bank,
-                       PREF_EN != 0 ? " and no prefetcher could reach" : ""));
+                       "bank %0d reads a line that no requester asked for or prefetcher could reach",
+                       bank));
       end
 
     for (int core = 0; core < CORES; core++)
