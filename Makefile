@@ -91,6 +91,12 @@ soak:
 model:
 	bash model/run.sh $(BUILD)/model
 
+.PHONY: formal
+
+# SymbiYosys proofs, two at a time
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
+
 clean:
 	rm -rf $(BUILD)
 

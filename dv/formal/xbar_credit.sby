@@ -4,10 +4,12 @@ response
 
 [options]
 mode prove
-depth 8
+request: depth 8
+response: depth 3
 
 [engines]
-abc pdr
+request: abc pdr
+response: smtbmc yices
 
 [script]
 request: read_slang -D REQUEST_SIDE --top yl2_xbar_credit_formal yl2_xbar_credit_formal.sv yl2_xbar.v yl2_xbar_lane.v yl2_cport.v yl2_cport_rec.v yl2_credit.v yl2_fifo.v yl2_rr_arb.v

@@ -34,7 +34,11 @@ module yl2_mshr_unique_formal (
     input sn_done_go,
     input [5:0] sn_done_idx,
     input [7:0] sn_done_kept,
-    input sn_done_data
+    input sn_done_data,
+
+    // the two entries compared, fixed for the whole trace
+    input [5:0] pair_first,
+    input [5:0] pair_second
 );
 
   localparam N = 33;
@@ -290,28 +294,38 @@ module yl2_mshr_unique_formal (
     end
   end
 
+  reg [5:0] pair_first_q;
+  reg [5:0] pair_second_q;
+  always @(posedge clk) begin
+    pair_first_q  <= pair_first;
+    pair_second_q <= pair_second;
+  end
+  always @(*) begin
+    assume (pair_first < 6'd33 && pair_second < 6'd33 && pair_first != pair_second);
+    if (!first_cycle) assume (pair_first == pair_first_q && pair_second == pair_second_q);
+  end
+
   // no two entries hold one line, counting victim lines until their completion
-  reg duplicate;
+  wire first_active = u_mshr.act_q[pair_first];
+  wire second_active = u_mshr.act_q[pair_second];
+  wire first_victim = u_mshr.vcam_q[pair_first];
+  wire second_victim = u_mshr.vcam_q[pair_second];
+  wire [41:0] first_line = u_mshr.ent_line[pair_first];
+  wire [41:0] second_line = u_mshr.ent_line[pair_second];
+  wire [41:0] first_vline = u_mshr.ent_vline[pair_first];
+  wire [41:0] second_vline = u_mshr.ent_vline[pair_second];
+  wire duplicate = (first_active && first_victim && first_line == first_vline) ||
+      (first_active && second_active && (first_line == second_line ||
+       (second_victim && first_line == second_vline) || (first_victim && first_vline == second_line) ||
+       (first_victim && second_victim && first_vline == second_vline)));
+
   reg record_differs;
   reg [5:0] free_entries;
   integer i;
-  integer j;
   always @(*) begin
-    duplicate = 1'b0;
-    record_differs = 1'b0;
+    record_differs = line_t3_q[41:6] != 36'd0;
     free_entries = 6'd0;
     for (i = 0; i < N; i = i + 1) begin
-      if (u_mshr.act_q[i] && u_mshr.vcam_q[i] && u_mshr.ent_line[i] == u_mshr.ent_vline[i])
-        duplicate = 1'b1;
-      for (j = i + 1; j < N; j = j + 1) begin
-        if (u_mshr.act_q[i] && u_mshr.act_q[j]) begin
-          if (u_mshr.ent_line[i] == u_mshr.ent_line[j]) duplicate = 1'b1;
-          if (u_mshr.vcam_q[j] && u_mshr.ent_line[i] == u_mshr.ent_vline[j]) duplicate = 1'b1;
-          if (u_mshr.vcam_q[i] && u_mshr.ent_vline[i] == u_mshr.ent_line[j]) duplicate = 1'b1;
-          if (u_mshr.vcam_q[i] && u_mshr.vcam_q[j] && u_mshr.ent_vline[i] == u_mshr.ent_vline[j])
-            duplicate = 1'b1;
-        end
-      end
       if (held_q[i] != u_mshr.act_q[i] || vheld_q[i] != (u_mshr.act_q[i] && u_mshr.vcam_q[i]))
         record_differs = 1'b1;
       if (held_q[i] && held_line_q[i] != u_mshr.ent_line[i]) record_differs = 1'b1;

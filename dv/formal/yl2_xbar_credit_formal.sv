@@ -358,6 +358,20 @@ module yl2_xbar_credit_formal (
     end
   end
 
+`ifdef RESPONSE_SIDE
+  // merge state of the core port: one queue chosen, a second beat only from a data queue
+  wire [7:0] gnt_force_select = u_cport.gnt_force_select_q;
+  wire [3:0] snp_force_select = u_cport.snp_force_select_q;
+  wire merge_ok = ((gnt_force_select & (gnt_force_select - 8'd1)) == 8'd0) &&
+      ((snp_force_select & (snp_force_select - 4'd1)) == 4'd0) &&
+      (!u_cport.gnt_force_q || u_cport.gnt_mid_q || (gnt_force_select & u_cport.head_valid) != 8'd0) &&
+      (!u_cport.snp_force_q || (snp_force_select & u_cport.snp_head_valid) != 4'd0) &&
+      (!u_cport.gnt_mid_q || (u_cport.gnt_force_q && gnt_force_select[7:4] == 4'd0));
+  always @(posedge clk) begin
+    if (rst_n && !first_cycle) merge_helper : assert (merge_ok);
+  end
+`endif
+
   // per bank: request side sinks, response side sources
   generate
     for (b = 0; b < YL2_BANKS; b = b + 1) begin : gen_bank
@@ -541,6 +555,75 @@ module yl2_xbar_credit_formal (
       wire [3:0] gntn_total = {1'b0, gntn_count} + {3'd0, gntn_sent_q} + gntn_held_q +
           {3'd0, gntn_return_q};
 
+`ifdef RESPONSE_SIDE
+      // induction helpers: crossbar stages, buffer pointers and contents agree with the counts
+      wire [2:0] snp_buf_count = {1'b0, u_cport.gen_bank[b].u_snp_buf.count_q};
+      wire snp_buf_rd = u_cport.gen_bank[b].u_snp_buf.read_ptr;
+      wire snp_buf_wr = u_cport.gen_bank[b].u_snp_buf.write_ptr;
+      wire [3:0] gntn_buf_count = {1'b0, u_cport.gen_bank[b].u_gntn_buf.count_q};
+      wire [1:0] gntn_buf_rd = u_cport.gen_bank[b].u_gntn_buf.read_ptr;
+      wire [1:0] gntn_buf_wr = u_cport.gen_bank[b].u_gntn_buf.write_ptr;
+      wire [3:0] gntd_buf_count = u_cport.gen_bank[b].u_gntd_buf.count_q;
+      wire [2:0] gntd_buf_rd = u_cport.gen_bank[b].u_gntd_buf.read_ptr;
+      wire [2:0] gntd_buf_wr = u_cport.gen_bank[b].u_gntd_buf.write_ptr;
+      wire gntd_mid = u_cport.gnt_mid_q && u_cport.gnt_force_select_q[b];
+      wire xbar_gntd_last = u_xbar.gen_bank[b].gntd_valid_q[0] && u_xbar.gen_bank[b].gntd_q[0];
+      wire bank_second_core0 = gntd_second_q && gntd_hdr_q[52:49] == 4'd0;
+      wire gntd_second_on_way = (bank_second_core0 && !gntd_sent_q) || xbar_gntd_last;
+      reg [15:0] helper_fails;
+      integer i;
+      reg [2:0] offset;
+
+      always @(*) begin
+        helper_fails = 16'd0;
+        if (u_xbar.gen_bank[b].snp_valid_q[0] != snp_sent_q || u_xbar.gen_bank[b].snp_credit_q[0] != snp_return_q)
+          helper_fails[0] = 1'b1;
+        if (snp_sent_q && u_xbar.gen_bank[b].snp_hdr_q[1:0] != BANK_ID) helper_fails[1] = 1'b1;
+        if (snp_buf_count != snp_held_q[2:0] || snp_held_q > 4'd2 ||
+            u_cport.gen_bank[b].u_snp_buf.nonempty_q != (snp_buf_count != 3'd0) ||
+            u_cport.gen_bank[b].u_snp_buf.full_q != (snp_buf_count == 3'd2) ||
+            (snp_buf_rd != snp_buf_wr) != (snp_buf_count == 3'd1))
+          helper_fails[2] = 1'b1;
+        if (snp_buf_count != 3'd0 && u_cport.gen_bank[b].u_snp_buf.storage[snp_buf_rd][1:0] != BANK_ID)
+          helper_fails[3] = 1'b1;
+        if (snp_buf_count == 3'd2 && u_cport.gen_bank[b].u_snp_buf.storage[!snp_buf_rd][1:0] != BANK_ID)
+          helper_fails[3] = 1'b1;
+        if (u_xbar.gen_bank[b].gntn_valid_q[0] != gntn_sent_q || u_xbar.gen_bank[b].gntn_credit_q[0] != gntn_return_q)
+          helper_fails[4] = 1'b1;
+        if (u_xbar.gen_bank[b].gntn_valid_q != 9'd0 && u_xbar.gen_bank[b].gntn_hdr_q[1:0] != BANK_ID)
+          helper_fails[5] = 1'b1;
+        if (gntn_buf_count != gntn_held_q || gntn_held_q > 4'd4 ||
+            u_cport.gen_bank[b].u_gntn_buf.nonempty_q != (gntn_buf_count != 4'd0) ||
+            u_cport.gen_bank[b].u_gntn_buf.full_q != (gntn_buf_count == 4'd4) ||
+            {2'd0, gntn_buf_wr - gntn_buf_rd} != gntn_buf_count[1:0])
+          helper_fails[6] = 1'b1;
+        for (i = 0; i < 4; i = i + 1) begin
+          if (i < gntn_buf_count && u_cport.gen_bank[b].u_gntn_buf.storage[gntn_buf_rd+i[1:0]][1:0] != BANK_ID)
+            helper_fails[7] = 1'b1;
+        end
+        if (gntd_sent_q != (u_xbar.gen_bank[b].gntd_valid_q[0] && !u_xbar.gen_bank[b].gntd_q[0]) ||
+            u_xbar.gen_bank[b].gntd_credit_q[0] != gntd_return_q)
+          helper_fails[8] = 1'b1;
+        if (u_xbar.gen_bank[b].gntd_valid_q != 9'd0 && u_xbar.gen_bank[b].gntd_q[259:258] != BANK_ID)
+          helper_fails[9] = 1'b1;
+        if (gntd_sent_q && !bank_second_core0) helper_fails[10] = 1'b1;
+        if (xbar_gntd_last && gntd_second_q) helper_fails[10] = 1'b1;
+        if (gntd_buf_count + {3'd0, gntd_mid} + {3'd0, gntd_second_on_way} != {gntd_held_q[2:0], 1'b0} ||
+            gntd_held_q > 4'd4 || gntd_buf_count > 4'd8 ||
+            u_cport.gen_bank[b].u_gntd_buf.nonempty_q != (gntd_buf_count != 4'd0) ||
+            u_cport.gen_bank[b].u_gntd_buf.full_q != (gntd_buf_count == 4'd8) ||
+            {1'b0, gntd_buf_wr - gntd_buf_rd} != gntd_buf_count[2:0])
+          helper_fails[11] = 1'b1;
+        for (i = 0; i < 8; i = i + 1) begin
+          offset = i[2:0];
+          if (i < gntd_buf_count && (u_cport.gen_bank[b].u_gntd_buf.storage[gntd_buf_rd+offset][259:258] != BANK_ID ||
+              u_cport.gen_bank[b].u_gntd_buf.storage[gntd_buf_rd+offset][0] != (offset[0] ^ gntd_mid)))
+            helper_fails[12] = 1'b1;
+        end
+        if (snp_count > 2'd2 || gntd_count > 3'd4 || gntn_count > 3'd4) helper_fails[13] = 1'b1;
+      end
+`endif
+
       always @(posedge clk) begin
         if (rst_n && !first_cycle) begin
 `ifdef REQUEST_SIDE
@@ -551,6 +634,7 @@ module yl2_xbar_credit_formal (
           snp_credits_kept : assert (snp_total == 4'd2 && snp_held_q <= 4'd2);
           gntd_credits_kept : assert (gntd_total == 4'd4 && gntd_held_q <= 4'd4);
           gntn_credits_kept : assert (gntn_total == 4'd4 && gntn_held_q <= 4'd4);
+          response_helpers : assert (helper_fails == 16'd0);
 `endif
         end
       end

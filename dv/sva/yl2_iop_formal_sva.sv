@@ -81,12 +81,12 @@ module yl2_iop_formal_sva (
         end
       end
       for (int k = 0; k < 8; k++) begin
-        if (aw_transfer && aw_txn == k) begin
+        if (aw_transfer && aw_txn == 3'(k)) begin
           queued_q[k] <= '0;
           issued_q[k] <= '0;
         end else begin
-          queued_q[k] <= queued_q[k] + 7'(w_push && walk_index == k) - 7'(wq_pop && wq_txn == k);
-          issued_q[k] <= issued_q[k] + 7'(wq_pop && wq_txn == k) - 7'(done_valid && done_txn == k);
+          queued_q[k] <= queued_q[k] + 7'(w_push && walk_index == 3'(k)) - 7'(wq_pop && wq_txn == 3'(k));
+          issued_q[k] <= issued_q[k] + 7'(wq_pop && wq_txn == 3'(k)) - 7'(done_valid && done_txn == 3'(k));
         end
       end
       if (b_transfer) open_q[b_txn_q] <= 1'b0;

@@ -38,14 +38,14 @@ module yl2_snoop_formal_sva (
     logic [1:0] departed;
     logic [5:0] in_bank_q;
 
-    assign issued = 3'(tp_gnt_issue_valid_t4 && tp_gnt_issue_dest_t4 == c) +
-        3'(ms_fill_valid && ms_fill_forward && !ms_fill_beat && ms_fill_gnt_hdr[DEST_LSB+:4] == c) +
-        3'(ms_dreq_valid && dt_ms_ready && ms_dreq_gnt_hdr[DEST_LSB+:4] == c) +
-        3'(ms_gntn_valid && tp_gntn_ready && ms_gntn_hdr[DEST_LSB+:4] == c) +
+    assign issued = 3'(tp_gnt_issue_valid_t4 && tp_gnt_issue_dest_t4 == 4'(c)) +
+        3'(ms_fill_valid && ms_fill_forward && !ms_fill_beat && ms_fill_gnt_hdr[DEST_LSB+:4] == 4'(c)) +
+        3'(ms_dreq_valid && dt_ms_ready && ms_dreq_gnt_hdr[DEST_LSB+:4] == 4'(c)) +
+        3'(ms_gntn_valid && tp_gntn_ready && ms_gntn_hdr[DEST_LSB+:4] == 4'(c)) +
         3'(sn_sdata_valid && sn_sdata_forward && !sn_sdata_beat &&
-           sn_sdata_gnt_hdr[DEST_LSB+:4] == c);
-    assign departed = 2'(dt_gntd_valid && dt_gntd_last && dt_gntd_hdr[DEST_LSB+:4] == c) +
-        2'(bk_gntn_valid && bk_gntn_hdr[DEST_LSB+:4] == c);
+           sn_sdata_gnt_hdr[DEST_LSB+:4] == 4'(c));
+    assign departed = 2'(dt_gntd_valid && dt_gntd_last && dt_gntd_hdr[DEST_LSB+:4] == 4'(c)) +
+        2'(bk_gntn_valid && bk_gntn_hdr[DEST_LSB+:4] == 4'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) in_bank_q <= '0;

@@ -29,6 +29,7 @@ fabric_sources=(
   dv/sva/yl2_xbar_sva.sv
   dv/sva/yl2_cport_sva.sv
   dv/sva/yl2_pref_sva.sv
+  dv/sva/yl2_xbar_formal_sva.sv
 )
 
 iop_sources=(
@@ -49,6 +50,7 @@ iop_sources=(
   dv/sva/yl2_credit_sva.sv
   dv/sva/yl2_rr_arb_sva.sv
   dv/sva/yl2_iop_sva.sv
+  dv/sva/yl2_iop_formal_sva.sv
 )
 
 fabric_tests=(

@@ -13,6 +13,7 @@ verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
   rtl/bank/yl2_mshr.v rtl/bank/yl2_snoop.v \
   dv/sva/yl2_mshr_sva.sv dv/sva/yl2_snoop_sva.sv \
+  dv/sva/yl2_mshr_formal_sva.sv dv/sva/yl2_snoop_formal_sva.sv \
   dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
   dv/unit/miss/tb_miss.sv > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL: miss build"; exit 1; }

@@ -1,0 +1,98 @@
+module yl2_mshr_formal_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [32:0] act_q,
+    input logic [32:0] vcam_q,
+    input logic [41:0] ent_line[0:32],
+    input logic [41:0] ent_vline[0:32],
+    input logic [1:0] ent_kind[0:32],
+    input logic [3:0] ent_src[0:32],
+    input logic [32:0] ent_gdat,
+    input logic [32:0] gnt_q,
+    input logic [32:0] gnt_done_q,
+    input logic [32:0] credit_q,
+    input logic [32:0] cmp_need_q,
+    input logic [32:0] cmp_sent_q,
+    input logic [32:0] cmp_done_q,
+    input logic mm_fill_valid,
+    input logic [4:0] mm_fill_id,
+    input logic mm_fill_beat,
+    input logic ms_retire_valid,
+    input logic [5:0] ms_retire_idx,
+    input logic [8:0] tp_gntd_avail,
+    input logic ms_gntd_take,
+    input logic [3:0] ms_gntd_dest,
+    input logic dt_ms_ready,
+    input logic tp_gntn_ready,
+    input logic tp_cmp_ready
+);
+
+  localparam int N = 33;
+  localparam int MISSES = 32;
+  localparam logic [1:0] KIND_TRANS = 2'd2;
+  localparam int RETIRE_BOUND = 24;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // no two entries hold one line, victim lines counted until their completion
+  logic duplicate;
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (act_q[i] && vcam_q[i] && ent_line[i] == ent_vline[i]) duplicate = 1'b1;
+      for (int j = i + 1; j < N; j++) begin
+        if (act_q[i] && act_q[j]) begin
+          if (ent_line[i] == ent_line[j]) duplicate = 1'b1;
+          if (vcam_q[j] && ent_line[i] == ent_vline[j]) duplicate = 1'b1;
+          if (vcam_q[i] && ent_vline[i] == ent_line[j]) duplicate = 1'b1;
+          if (vcam_q[i] && vcam_q[j] && ent_vline[i] == ent_vline[j]) duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_entry_per_line :
+  assert property (!duplicate);
+
+  // Retirement bound, counted from the last fill beat at the unit's port. Cycles in which the
+  // entry waits for a grant credit, the data array, the dataless grant lane, space in the
+  // completion write queue or its completion in the queue are not counted.
+  for (genvar e = 0; e < MISSES; e++) begin : gen_entry
+    logic tracked_q;
+    logic [7:0] count_q;
+    logic grant_pending;
+    logic waiting;
+    logic retiring;
+
+    assign grant_pending = act_q[e] && gnt_q[e] && !gnt_done_q[e];
+    assign waiting = (grant_pending && ent_gdat[e] && !credit_q[e] &&
+                      (!tp_gntd_avail[ent_src[e]] || (ms_gntd_take && ms_gntd_dest == ent_src[e]))) ||
+        (grant_pending && ent_gdat[e] && !dt_ms_ready) ||
+        (grant_pending && !ent_gdat[e] && !tp_gntn_ready) ||
+        (act_q[e] && cmp_need_q[e] && !cmp_sent_q[e] && !tp_cmp_ready) ||
+        (act_q[e] && cmp_sent_q[e] && !cmp_done_q[e]);
+    assign retiring = ms_retire_valid && ms_retire_idx == 6'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tracked_q <= 1'b0;
+        count_q   <= '0;
+      end else if (mm_fill_valid && mm_fill_beat && mm_fill_id == 5'(e) && ent_kind[e] != KIND_TRANS) begin
+        tracked_q <= 1'b1;
+        count_q   <= '0;
+      end else if (retiring) begin
+        tracked_q <= 1'b0;
+      end else if (tracked_q && !waiting && count_q != 8'hff) begin
+        count_q <= count_q + 8'd1;
+      end
+    end
+
+    retires_within_bound :
+    assert property (retiring && tracked_q |-> int'(count_q) <= RETIRE_BOUND);
+  end
+
+endmodule
+
+bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (.*);
