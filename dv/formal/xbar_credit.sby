@@ -6,6 +6,7 @@ response
 mode prove
 request: depth 8
 response: depth 3
+timeout 600
 
 [engines]
 request: abc pdr
