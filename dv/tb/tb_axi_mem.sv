@@ -58,6 +58,11 @@ module tb_axi_mem (
   bit reorder = 1'b0;
   bit stop_on_error = 1'b1;
 
+  // per-line write controls: B held after W, B answered SLVERR, data stored only at B
+  bit hold_b_line[logic [41:0]];
+  bit error_b_line[logic [41:0]];
+  bit commit_at_b = 1'b0;
+
   longint clock_count = 0;
 
   // statistics
@@ -69,6 +74,8 @@ module tb_axi_mem (
   longint write_errors = 0;
   longint reads_outstanding_sum = 0;
   int reads_outstanding_peak = 0;
+  int writes_outstanding_peak = 0;
+  longint writes_answered = 0;
   int errors = 0;
 
   typedef struct {
@@ -93,10 +100,13 @@ module tb_axi_mem (
   } write_data_t;
 
   typedef struct {
-    logic [4:0]  id;
-    logic [41:0] line;
-    longint      due;
-    logic [1:0]  resp;
+    logic [4:0]   id;
+    logic [41:0]  line;
+    longint       due;
+    logic [1:0]   resp;
+    logic [511:0] data;
+    logic [1:0]   poison;
+    bit           deferred;
   } write_resp_t;
 
   // storage, only lines that were written
@@ -176,6 +186,8 @@ module tb_axi_mem (
 
   function automatic void clear_stats();
     cycles = 0;
+    writes_outstanding_peak = 0;
+    writes_answered = 0;
     r_beats = 0;
     reads_accepted = 0;
     writes_accepted = 0;
@@ -183,6 +195,29 @@ module tb_axi_mem (
     write_errors = 0;
     reads_outstanding_sum = 0;
     reads_outstanding_peak = 0;
+  endfunction
+
+  // the write of a line has its address and data in and waits for its B
+  function automatic bit write_waiting_b(input logic [41:0] line);
+    foreach (b_queue[i]) if (b_queue[i].line == line) return 1'b1;
+    return b_active && b_current.line == line;
+  endfunction
+
+  // data of that write, for tests that need memory's copy to differ from it
+  function automatic logic [511:0] waiting_write_data(input logic [41:0] line);
+    foreach (b_queue[i]) if (b_queue[i].line == line) return b_queue[i].data;
+    if (b_active && b_current.line == line) return b_current.data;
+    return '0;
+  endfunction
+
+  function automatic void hold_line(input logic [41:0] line, input bit hold);
+    if (hold) hold_b_line[line] = 1'b1;
+    else if (hold_b_line.exists(line)) hold_b_line.delete(line);
+  endfunction
+
+  function automatic void error_line(input logic [41:0] line, input bit error);
+    if (error) error_b_line[line] = 1'b1;
+    else if (error_b_line.exists(line)) error_b_line.delete(line);
   endfunction
 
   function automatic bit idle();
@@ -264,6 +299,7 @@ module tb_axi_mem (
     else write_line_busy[entry.line] = 1;
     writes_outstanding++;
     writes_accepted++;
+    if (writes_outstanding > writes_outstanding_peak) writes_outstanding_peak = writes_outstanding;
   endfunction
 
   // write data
@@ -293,8 +329,10 @@ module tb_axi_mem (
       write_resp_t response;
       address = aw_queue.pop_front();
       data = w_queue.pop_front();
-      line_data[address.line] = data.data;
-      line_poison[address.line] = data.poison;
+      if (!commit_at_b) begin
+        line_data[address.line] = data.data;
+        line_poison[address.line] = data.poison;
+      end
 
       response.id = address.id;
       response.line = address.line;
@@ -302,7 +340,10 @@ module tb_axi_mem (
           at_least_one(write_latency);
       if (reorder) response.due += longint'($urandom_range(REORDER_JITTER));
       response.resp = RESP_OKAY;
-      if (err_pct > 0 && chance(err_pct)) begin
+      response.data = data.data;
+      response.poison = data.poison;
+      response.deferred = commit_at_b;
+      if ((err_pct > 0 && chance(err_pct)) || error_b_line.exists(address.line)) begin
         response.resp = RESP_SLVERR;
         write_errors++;
       end
@@ -329,6 +370,7 @@ module tb_axi_mem (
   endfunction
 
   // next write response, in order within an ID
+  // A held line is passed over, so without reordering the oldest write not held goes next.
   function automatic void choose_write();
     int candidates[$];
     int pick;
@@ -336,6 +378,7 @@ module tb_axi_mem (
     for (int i = 0; i < b_queue.size(); i++) begin
       older_same_id = 1'b0;
       for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) older_same_id = 1'b1;
+      if (hold_b_line.exists(b_queue[i].line)) continue;
       if (b_queue[i].due <= clock_count + 1 && !older_same_id) candidates.push_back(i);
       if (!reorder) break;
     end
@@ -405,6 +448,11 @@ module tb_axi_mem (
         b_active = 1'b0;
         b_shown  = 1'b0;
         writes_outstanding--;
+        writes_answered++;
+        if (b_current.deferred) begin
+          line_data[b_current.line] = b_current.data;
+          line_poison[b_current.line] = b_current.poison;
+        end
         if (write_line_busy.exists(b_current.line)) begin
           write_line_busy[b_current.line]--;
           if (write_line_busy[b_current.line] == 0) write_line_busy.delete(b_current.line);

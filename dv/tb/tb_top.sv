@@ -830,6 +830,8 @@ module tb_top;
   `include "protocol_tests.svh"
   `include "pref_tests.svh"
   `include "datapath_tests.svh"
+  `include "wb_tests.svh"
+  `include "progress_tests.svh"
 
   initial begin
     int value;

@@ -1,0 +1,348 @@
+  localparam int PROGRESS_HOT_SET = 37;
+  localparam int PROGRESS_HOT_LINES = 24;
+  localparam int PROGRESS_SCRUB_STEP = 16;
+  localparam int PROGRESS_SCRUB_PHASE = 5;
+
+  // A set of 16 valid ways takes up to 16 service lookups, and under full traffic a bank gives
+  // one every 16 cycles, so the correction of a way can come up to 256 cycles after its set's
+  // tick. Spans of scrub ticks are checked to within that plus 64 cycles.
+  localparam int PROGRESS_SCRUB_SLACK = 16 * 16 + 64;
+
+  // A fill whose last R beat came just before the flush began may be allocated after the walk
+  // has passed its set, so such lines are not counted as present at the start.
+  localparam int PROGRESS_FILL_MARGIN = 100;
+
+  longint progress_next_tag = 90000;
+
+  // fills and allocating writes seen at the ports
+  logic [41:0] progress_read_lines[BANKS*32];
+  longint progress_fill_cycle[logic [41:0]];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (m_axi_arvalid[bank] && m_axi_arready[bank])
+          progress_read_lines[bank*32+int'(m_axi_arid[bank*5+:5])] = m_axi_araddr[bank*48+6+:42];
+        if (m_axi_rvalid[bank] && m_axi_rready[bank] && m_axi_rlast[bank])
+          progress_fill_cycle[progress_read_lines[bank*32+int'(m_axi_rid[bank*5+:5])]] = cycle_count;
+      end
+      for (int core = 0; core < CORES; core++)
+        if (core_gnt_valid[core] && core_gnt_ready[core] && core_gnt_last[core] &&
+            (core_gnt_opcode[core*4+:4] == OPC_WRITE_UNCACHED ||
+             core_gnt_opcode[core*4+:4] == OPC_ATOMIC))
+          progress_fill_cycle[core_gnt_line[core*42+:42]] = cycle_count;
+    end
+  end
+
+  typedef struct {
+    int bank;
+    int set;
+    logic [47:0] addr;
+    int sub;
+    int row;
+    logic [CSR_WORD_BITS-1:0] bad;
+    longint fixed;
+  } progress_site_t;
+
+  progress_site_t progress_sites[$];
+
+  class progress_tests;
+
+    static function void fail(input logic [47:0] addr, input string text);
+      yl2_ref_fail(-1, longint'(addr), text);
+    endfunction
+
+    static function void full_traffic(input int lines, input bit skip_scrub_sets);
+      for (int index = 0; index < lines; index++) begin
+        int bank;
+        int set;
+        bank = int'($urandom_range(BANKS - 1));
+        set = int'($urandom_range(SETS - 1));
+        if (skip_scrub_sets && set % PROGRESS_SCRUB_STEP == PROGRESS_SCRUB_PHASE) set++;
+        progress_next_tag++;
+        pool.push_back(make_line(bank, set % SETS, progress_next_tag, SET_BITS));
+      end
+      for (int core = 0; core < CORES; core++) begin
+        issue_pct[core] = 100;
+        snoop_ready_pct[core] = 90;
+        grant_ready_pct[core] = 90;
+        ack_delay_max[core] = 4;
+        capacity[core] = 40;
+      end
+    endfunction
+
+    // every line valid after the flush was allocated after it started
+    static function void check_flushed(input longint start, input string what);
+      int stale;
+      stale = 0;
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int set = 0; set < SETS; set++) begin
+          logic [2047:0] tags;
+          tags = tag_row(bank, set);
+          for (int way = 0; way < 16; way++) begin
+            logic [63:0] word;
+            logic [41:0] line;
+            word = 64'(tags >> (way * tag_word_bits));
+            if (!word[TAG_BITS]) continue;
+            line = make_line(bank, set, longint'(word[TAG_BITS-1:0]), SET_BITS);
+            if (progress_fill_cycle.exists(line) &&
+                progress_fill_cycle[line] >= start - longint'(PROGRESS_FILL_MARGIN))
+              continue;
+            stale++;
+            if (stale <= 8)
+              fail({line, 6'd0}, $sformatf(
+                   "%s: line valid in bank %0d set %0d way %0d, not allocated since the flush began at cycle %0d",
+                   what, bank, set, way, start));
+          end
+        end
+      if (stale > 0) fail(0, $sformatf("%s: %0d lines kept from before the flush", what, stale));
+    endfunction
+
+    static task flush_round(input string what, output longint start, output longint done);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+      csr_tests::csr_flush_start(start);
+      csr_tests::csr_flush_wait(start, 400_000, done);
+      if (done >= 0)
+        $display("PROGRESS %s: flush-all done in %0d cycles, %.1f cycles per set", what,
+                 done - start, real'(done - start) / real'(SETS));
+      csr_tests::csr_write("IRQ_ENABLE", 32'h0);
+    endtask
+
+    // every core on the lines of one set per bank while flush-all walks a full cache
+    static task test_flush_hot_set();
+      longint start;
+      longint done;
+      int valid;
+      int dirty;
+
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      csr_tests::csr_flush_fill_cache();
+      valid = csr_tests::csr_valid_lines(dirty);
+      $display("PROGRESS full cache: %0d lines valid, %0d dirty", valid, dirty);
+
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int tag = 0; tag < PROGRESS_HOT_LINES; tag++) begin
+          progress_next_tag++;
+          pool.push_back(make_line(bank, PROGRESS_HOT_SET % SETS, progress_next_tag, SET_BITS));
+        end
+      full_traffic(0, 1'b0);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20 + 10 * bank, 85, 1'b1, 1'b0);
+      random_all(1'b1);
+      run_cycles(3000);
+
+      flush_round("hot set under full traffic", start, done);
+      random_all(1'b0);
+      wait_idle(32);
+      for (int index = 0; index < yl2_ref_line_count(); index++) begin
+        logic [47:0] addr;
+        addr = {42'(yl2_ref_line_at(index)), 6'd0};
+        yl2_ref_window_final(longint'(addr[47:6]), csr_tests::csr_memory_data(addr),
+                             csr_tests::csr_memory_poison(addr), start,
+                             "memory after flush-all with a hot set");
+      end
+      check_inclusion("flush-all with a hot set");
+      if (done >= 0) check_flushed(start, "flush-all with a hot set");
+
+      // with the traffic stopped a second flush leaves nothing held
+      flush_round("after the hot set traffic", start, done);
+      wait_idle(32);
+      valid = csr_tests::csr_valid_lines(dirty);
+      if (valid != 0) fail(0, $sformatf("%0d lines valid after an idle flush-all", valid));
+      for (int index = 0; index < yl2_ref_line_count(); index++)
+        for (int core = 0; core < CORES; core++)
+          if (yl2_ref_l1_state(core, yl2_ref_line_at(index)) != ST_I)
+            yl2_ref_fail(core, yl2_ref_line_at(index) << 6, "L1 holds a line after flush-all");
+    endtask
+
+    // same-set lookups
+
+    static function void same_set_command(input int core, input int kind, input logic [47:0] addr);
+      case (kind)
+        0: push(core, CMD_LOAD, addr);
+        1: push(core, CMD_STORE, addr);
+        2: push(core, CMD_EVICT, addr);
+        3: push(core, CMD_READ_UNCACHED, addr);
+        4: push_write(core, addr, 64'(core + 1) << (8 * (core % 4)), 1'b0);
+        5: push_write(core, addr, '1, 1'b1);
+        default: push_atomic(core, addr, core % 2 == 0 ? AMO_ADD : AMO_SWAP, 1'b1, 64'(core) + 1);
+      endcase
+    endfunction
+
+    static function int same_set_kind();
+      int roll;
+      roll = int'($urandom_range(99));
+      if (roll < 35) return 0;
+      if (roll < 60) return 1;
+      if (roll < 70) return 2;
+      if (roll < 80) return 3;
+      if (roll < 86) return 4;
+      if (roll < 90) return 5;
+      return amo_enabled != 0 ? 6 : 0;
+    endfunction
+
+    // every core issues to one set of one bank in the same cycle or a few cycles apart, to
+    // different lines or all to one line, so lookups of the set follow each other at every distance
+    static task test_same_set_back_to_back();
+      logic [41:0] lines[BANKS][20];
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int tag = 0; tag < 20; tag++)
+          lines[bank][tag] = make_line(bank, (3 + 40 * bank) % SETS, 95000 + longint'(tag), SET_BITS);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 6 + 4 * bank, 100, 1'b1, 1'b0);
+
+      for (int round = 0; round < 320; round++) begin
+        int bank;
+        bit one_line;
+        logic [41:0] target;
+        int kind[CORES];
+        logic [47:0] addr[CORES];
+        int delay[CORES];
+        bank = round % BANKS;
+        one_line = round % 8 >= 5;
+        target = lines[bank][$urandom_range(19)];
+        for (int core = 0; core < CORES; core++) begin
+          logic [41:0] line;
+          line = one_line ? target : lines[bank][$urandom_range(19)];
+          kind[core] = same_set_kind();
+          addr[core] = {line, 3'($urandom_range(7)), 3'd0};
+          delay[core] = round % 16 < 8 ? 0 : int'($urandom_range(round % 4 + 1));
+        end
+        for (int step = 0; step <= 4; step++) begin
+          @(negedge clk);
+          for (int core = 0; core < CORES; core++)
+            if (delay[core] == step) same_set_command(core, kind[core], addr[core]);
+        end
+        wait_idle(8);
+        if (round % 16 == 15) check_inclusion($sformatf("same set, round %0d", round));
+      end
+    endtask
+
+    // patrol scrub
+
+    static function logic [CSR_WORD_BITS-1:0] site_word(input progress_site_t site);
+      logic [511:0] value;
+      value = data_row(site.bank, site.sub, site.row);
+      return value[CSR_WORD_BITS+:CSR_WORD_BITS];
+    endfunction
+
+    // one flipped bit in word 1 of beat 0 of a full-cache line at every step of every bank
+    static task place_sites();
+      progress_sites.delete();
+      @(negedge clk);
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int set = PROGRESS_SCRUB_PHASE; set < SETS; set += PROGRESS_SCRUB_STEP) begin
+          progress_site_t site;
+          int way;
+          int tag;
+          site.bank = bank;
+          site.set = set;
+          tag = set / PROGRESS_SCRUB_STEP % 16;
+          site.addr = address(bank, set, CSR_FLUSH_TAG + longint'(tag), 0);
+          if (!csr_tests::csr_data_place(site.addr, 0, site.sub, site.row, way)) continue;
+          csr_tests::csr_flip_data(site.addr, 0, 1, 4);
+          site.bad = site_word(site);
+          site.fixed = -1;
+          progress_sites.push_back(site);
+        end
+    endtask
+
+    static task scrub_round(input int interval, input int span_sets);
+      int needed;
+      int limit;
+      bit enough;
+
+      place_sites();
+      csr_tests::csr_write("SCRUB_INTERVAL", 32'(interval));
+      csr_tests::csr_write("SCRUB_CTRL", 32'h1);
+      needed = span_sets / PROGRESS_SCRUB_STEP + 1;
+      limit = (SETS + span_sets + PROGRESS_SCRUB_STEP) * interval + 4000;
+      enough = 1'b0;
+      for (int count = 0; count < limit && !enough; count += 4) begin
+        int fixed[BANKS];
+        run_cycles(4);
+        @(negedge clk);
+        for (int bank = 0; bank < BANKS; bank++) fixed[bank] = 0;
+        foreach (progress_sites[i]) begin
+          if (progress_sites[i].fixed < 0 && site_word(progress_sites[i]) != progress_sites[i].bad)
+            progress_sites[i].fixed = cycle_count;
+          if (progress_sites[i].fixed >= 0) fixed[progress_sites[i].bank]++;
+        end
+        enough = 1'b1;
+        for (int bank = 0; bank < BANKS; bank++) if (fixed[bank] < needed) enough = 1'b0;
+      end
+      csr_tests::csr_write("SCRUB_CTRL", 32'h0);
+
+      for (int bank = 0; bank < BANKS; bank++) begin
+        progress_site_t fixed[$];
+        longint expected;
+        longint seen;
+        longint step_min;
+        longint step_max;
+        foreach (progress_sites[i])
+          if (progress_sites[i].bank == bank && progress_sites[i].fixed >= 0)
+            fixed.push_back(progress_sites[i]);
+        for (int i = 1; i < fixed.size(); i++)
+          for (int j = i; j > 0 && fixed[j].fixed < fixed[j-1].fixed; j--) begin
+            progress_site_t swap;
+            swap = fixed[j];
+            fixed[j] = fixed[j-1];
+            fixed[j-1] = swap;
+          end
+        if (fixed.size() < needed) begin
+          fail(0, $sformatf("interval %0d: bank %0d corrected %0d of the %0d sites needed in %0d cycles",
+                            interval, bank, fixed.size(), needed, limit));
+          continue;
+        end
+        expected = 0;
+        step_min = -1;
+        step_max = 0;
+        for (int i = 1; i < needed; i++) begin
+          int distance;
+          longint step;
+          distance = (fixed[i].set - fixed[i-1].set + SETS) % SETS;
+          if (distance != PROGRESS_SCRUB_STEP)
+            fail(fixed[i].addr, $sformatf(
+                 "interval %0d: bank %0d scrubbed set %0d after set %0d, expected set %0d",
+                 interval, bank, fixed[i].set, fixed[i-1].set,
+                 (fixed[i-1].set + PROGRESS_SCRUB_STEP) % SETS));
+          expected += longint'(distance) * longint'(interval);
+          step = fixed[i].fixed - fixed[i-1].fixed;
+          if (step_min < 0 || step < step_min) step_min = step;
+          if (step > step_max) step_max = step;
+        end
+        seen = fixed[needed-1].fixed - fixed[0].fixed;
+        $display("PROGRESS scrub interval %0d bank %0d: %0d sets in %0d cycles, expected %0d (%.1f cycles per set), steps of %0d sets took %0d to %0d cycles",
+                 interval, bank, span_sets, seen, expected, real'(seen) / real'(span_sets),
+                 PROGRESS_SCRUB_STEP, step_min, step_max);
+        if (seen < expected - longint'(PROGRESS_SCRUB_SLACK) ||
+            seen > expected + longint'(PROGRESS_SCRUB_SLACK))
+          fail(fixed[0].addr, $sformatf(
+               "interval %0d: bank %0d scrubbed %0d sets in %0d cycles, expected %0d within %0d",
+               interval, bank, span_sets, seen, expected, PROGRESS_SCRUB_SLACK));
+      end
+
+      // sites the scrub did not reach get their bit back, so the next round flips good words
+      @(negedge clk);
+      foreach (progress_sites[i])
+        if (progress_sites[i].fixed < 0 && site_word(progress_sites[i]) == progress_sites[i].bad)
+          csr_tests::csr_flip_data(progress_sites[i].addr, 0, 1, 4);
+    endtask
+
+    // the scrub keeps its interval in a full cache while every core runs
+    static task test_scrub_rate_traffic();
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      csr_tests::csr_flush_fill_cache();
+      full_traffic(384, 1'b1);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20, 100, 1'b1, 1'b0);
+      random_all(1'b1);
+      run_cycles(2000);
+      scrub_round(64, SETS - PROGRESS_SCRUB_STEP);
+      scrub_round(512, 3 * PROGRESS_SCRUB_STEP);
+      random_all(1'b0);
+      wait_idle(32);
+    endtask
+
+  endclass
+
+  `TB_TEST(same_set_back_to_back, progress_tests::test_same_set_back_to_back())
+  `TB_TEST(flush_hot_set, progress_tests::test_flush_hot_set())
+  `TB_TEST(scrub_rate_traffic, progress_tests::test_scrub_rate_traffic())
