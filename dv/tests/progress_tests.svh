@@ -3,10 +3,11 @@
   localparam int PROGRESS_SCRUB_STEP = 16;
   localparam int PROGRESS_SCRUB_PHASE = 5;
 
-  // A set of 16 valid ways takes up to 16 service lookups, and under full traffic a bank gives
-  // one every 16 cycles, so the correction of a way can come up to 256 cycles after its set's
-  // tick. Spans of scrub ticks are checked to within that plus 64 cycles.
-  localparam int PROGRESS_SCRUB_SLACK = 16 * 16 + 64;
+  // A set due may be carried for up to 15 intervals and is then scrubbed within 36 cycles in
+  // which the lookup pipeline can take a lookup. Those cycles are not seen at the ports, so every
+  // cycle is counted as one.
+  localparam int PROGRESS_SCRUB_CARRIED = 15;
+  localparam int PROGRESS_SCRUB_SET_CYCLES = 36;
 
   // A fill whose last R beat came just before the flush began may be allocated after the walk
   // has passed its set, so such lines are not counted as present at the start.
@@ -32,6 +33,25 @@
              core_gnt_opcode[core*4+:4] == OPC_ATOMIC))
           progress_fill_cycle[core_gnt_line[core*42+:42]] = cycle_count;
     end
+  end
+
+  // writes of the full-cache lines during a flush, to follow the walk from set to set
+  bit progress_walk_on = 1'b0;
+  longint progress_walk_aw[int];
+
+  always @(posedge clk) begin
+    if (rst_n && progress_walk_on)
+      for (int bank = 0; bank < BANKS; bank++)
+        if (m_axi_awvalid[bank] && m_axi_awready[bank]) begin
+          logic [41:0] line;
+          longint tag;
+          int key;
+          line = m_axi_awaddr[bank*48+6+:42];
+          tag = longint'(64'(line) >> (2 + SET_BITS));
+          key = bank * SETS + int'((line >> 2) & 42'(SETS - 1));
+          if (tag >= CSR_FLUSH_TAG && tag < CSR_FLUSH_TAG + 16 && !progress_walk_aw.exists(key))
+            progress_walk_aw[key] = cycle_count;
+        end
   end
 
   typedef struct {
@@ -98,10 +118,44 @@
       if (stale > 0) fail(0, $sformatf("%s: %0d lines kept from before the flush", what, stale));
     endfunction
 
+    // time from the first write of one set to the first write of the next set with writes
+    static function void walk_report(input string what);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int previous;
+        int sets;
+        int worst_set;
+        real worst;
+        previous = -1;
+        sets = 0;
+        worst = 0.0;
+        worst_set = -1;
+        for (int set = 0; set < SETS; set++) begin
+          if (!progress_walk_aw.exists(bank * SETS + set)) continue;
+          sets++;
+          if (previous >= 0) begin
+            real gap;
+            gap = real'(progress_walk_aw[bank * SETS + set] - progress_walk_aw[bank * SETS + previous]) /
+                real'(set - previous);
+            if (gap > worst) begin
+              worst = gap;
+              worst_set = previous;
+            end
+          end
+          previous = set;
+        end
+        $display("PROGRESS %s: bank %0d wrote full-cache lines of %0d sets, longest %.1f cycles per set after set %0d",
+                 what, bank, sets, worst, worst_set);
+      end
+    endfunction
+
     static task flush_round(input string what, output longint start, output longint done);
       csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+      progress_walk_aw.delete();
+      progress_walk_on = 1'b1;
       csr_tests::csr_flush_start(start);
       csr_tests::csr_flush_wait(start, 400_000, done);
+      progress_walk_on = 1'b0;
+      walk_report(what);
       if (done >= 0)
         $display("PROGRESS %s: flush-all done in %0d cycles, %.1f cycles per set", what,
                  done - start, real'(done - start) / real'(SETS));
@@ -249,11 +303,13 @@
       int needed;
       int limit;
       bit enough;
+      longint slack;
 
       place_sites();
       csr_tests::csr_write("SCRUB_INTERVAL", 32'(interval));
       csr_tests::csr_write("SCRUB_CTRL", 32'h1);
       needed = span_sets / PROGRESS_SCRUB_STEP + 1;
+      slack = longint'(PROGRESS_SCRUB_CARRIED * interval) + longint'(PROGRESS_SCRUB_SET_CYCLES);
       limit = (SETS + span_sets + PROGRESS_SCRUB_STEP) * interval + 4000;
       enough = 1'b0;
       for (int count = 0; count < limit && !enough; count += 4) begin
@@ -270,6 +326,9 @@
         for (int bank = 0; bank < BANKS; bank++) if (fixed[bank] < needed) enough = 1'b0;
       end
       csr_tests::csr_write("SCRUB_CTRL", 32'h0);
+
+      // sets already due are still scrubbed after the clear
+      run_cycles(2000);
 
       for (int bank = 0; bank < BANKS; bank++) begin
         progress_site_t fixed[$];
@@ -313,11 +372,10 @@
         $display("PROGRESS scrub interval %0d bank %0d: %0d sets in %0d cycles, expected %0d (%.1f cycles per set), steps of %0d sets took %0d to %0d cycles",
                  interval, bank, span_sets, seen, expected, real'(seen) / real'(span_sets),
                  PROGRESS_SCRUB_STEP, step_min, step_max);
-        if (seen < expected - longint'(PROGRESS_SCRUB_SLACK) ||
-            seen > expected + longint'(PROGRESS_SCRUB_SLACK))
+        if (seen < expected - slack || seen > expected + slack)
           fail(fixed[0].addr, $sformatf(
                "interval %0d: bank %0d scrubbed %0d sets in %0d cycles, expected %0d within %0d",
-               interval, bank, span_sets, seen, expected, PROGRESS_SCRUB_SLACK));
+               interval, bank, span_sets, seen, expected, slack));
       end
 
       // sites the scrub did not reach get their bit back, so the next round flips good words
