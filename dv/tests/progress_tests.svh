@@ -393,8 +393,8 @@
       for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20, 100, 1'b1, 1'b0);
       random_all(1'b1);
       run_cycles(2000);
-      scrub_round(64, SETS - PROGRESS_SCRUB_STEP);
       scrub_round(512, 3 * PROGRESS_SCRUB_STEP);
+      scrub_round(64, SETS - PROGRESS_SCRUB_STEP);
       random_all(1'b0);
       wait_idle(32);
     endtask

@@ -363,8 +363,16 @@
       csr_tests::csr_write("IRQ_ENABLE", 32'h0);
     endtask
 
+    // stores by cores 0 to 5 to lines never used before, in three sets of bank 0, so that every
+    // dirty victim is a different line and no write has to wait for an older write of its line
+    static function void stream_stores(input int per_core);
+      for (int index = 0; index < per_core; index++)
+        for (int core = 0; core < 6; core++)
+          push(core, CMD_STORE, fresh(0, 40 + 5 * ((index + core) % 3), core));
+    endfunction
+
     // bank 0 holds every B while dirty victims keep coming
-    static task slots_full_phase(input int hold_cycles, input string what);
+    static task slots_full_phase(input int hold_cycles, input bit stream, input string what);
       longint start;
       longint release_cycle;
       longint grants_before[BANKS];
@@ -377,6 +385,7 @@
       wb_evict_wait_peak = 0;
       start = cycle_count;
       memory_hold_b(0, 1'b1);
+      if (stream) stream_stores(24);
       run_cycles(hold_cycles);
 
       // evictions sink whatever the write channel does
@@ -395,7 +404,7 @@
       for (int bank = 0; bank < BANKS; bank++)
         $display("WB %s: bank %0d granted %0d requests while held", what, bank,
                  wb_grant_total[bank] - grants_before[bank]);
-      if (wb_outstanding_peak[0] != WB_WRITES_MAX)
+      if (stream && wb_outstanding_peak[0] != WB_WRITES_MAX)
         fail(0, $sformatf("%s: bank 0 reached %0d writes outstanding with every B held, not %0d",
                           what, wb_outstanding_peak[0], WB_WRITES_MAX));
 
@@ -432,12 +441,19 @@
       end
       for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20, 90, 1'b1, 1'b0);
       mem_commit_at_b(0, 1'b1);
+
+      // dirty victims of distinct lines fill every write slot
+      slots_full_phase(4000, 1'b1, "stream");
+      wait_idle(64);
+      check_inclusion("after the stream");
+
+      // random stores and evictions on a small pool, so lines come back while their writes wait
       random_all(1'b1);
       run_cycles(1000);
-      slots_full_phase(6000, "first hold");
+      slots_full_phase(6000, 1'b0, "first random hold");
       run_cycles(2000);
       checkpoint();
-      slots_full_phase(3000, "second hold");
+      slots_full_phase(3000, 1'b0, "second random hold");
       checkpoint();
       random_all(1'b0);
       wait_idle(64);
