@@ -94,7 +94,9 @@
     // every line valid after the flush was allocated after it started
     static function void check_flushed(input longint start, input string what);
       int stale;
+      int valid;
       stale = 0;
+      valid = 0;
       for (int bank = 0; bank < BANKS; bank++)
         for (int set = 0; set < SETS; set++) begin
           logic [2047:0] tags;
@@ -104,6 +106,7 @@
             logic [41:0] line;
             word = 64'(tags >> (way * tag_word_bits));
             if (!word[TAG_BITS]) continue;
+            valid++;
             line = make_line(bank, set, longint'(word[TAG_BITS-1:0]), SET_BITS);
             if (progress_fill_cycle.exists(line) &&
                 progress_fill_cycle[line] >= start - longint'(PROGRESS_FILL_MARGIN))
@@ -115,6 +118,8 @@
                    what, bank, set, way, start));
           end
         end
+      $display("PROGRESS %s: %0d lines valid after the flush, %0d of them not allocated since it began",
+               what, valid, stale);
       if (stale > 0) fail(0, $sformatf("%s: %0d lines kept from before the flush", what, stale));
     endfunction
 
