@@ -857,6 +857,8 @@ module tb_top;
   `include "pref_tests.svh"
   `include "datapath_tests.svh"
   `include "amo_tests.svh"
+  `include "wb_tests.svh"
+  `include "progress_tests.svh"
 
   initial begin
     int value;
