@@ -207,9 +207,10 @@ Bank pipeline
 Lookup sources in priority order are replays of parked requests, evictions,
 new requests (round robin over sources, prefetches among them), and the
 service lookups of maintenance, flush and scrub. A service lookup is issued
-when the input queue offers nothing. After waiting 15 cycles it takes T0 ahead
-of the queue, so maintenance and scrub get a lookup at least once every 16
-cycles in which T0 may issue.
+when the input queue offers nothing. A maintenance lookup that has waited 15
+cycles takes T0 ahead of the queue, and a flush or scrub lookup does so after
+one cycle, so maintenance gets a lookup at least once in every 16 cycles in
+which T0 may issue and the walks once in every two.
 
 T0 takes the grant credits a request may need: one grant-with-data credit for
 ReadShared, ReadUnique, ReadUncached and Atomic, one grant-without-data credit
@@ -375,18 +376,37 @@ per lookup, the lowest valid in-service way of the set not yet handled. A
 way that no L1 holds is invalidated at T4, after a read into a writeback
 entry when it is dirty. A way that an L1 holds is handled as clean and
 invalidate with snoops. Ways reserved by entries are waited for (the walk
-parks until an entry of the set retires). Walk lookups issue back to back,
-and one that reaches T3 after its set has been finished is ignored, so an
-idle flush is limited by the writeback entries and the write channel. After
-the last set the walk waits until every writeback entry in use at that time
-has been freed, which covers the victims of earlier requests too, and then
-pulses ``bk_flush_done``.
+parks until an entry of the set retires). The lookup that handles the last
+way left also ends the set, and a lookup that finds no way left ends it too.
+Walk lookups issue back to back, and one that reaches T3 after its set has
+been finished is ignored, so an idle flush is limited by the writeback
+entries and the write channel. After the last set the walk waits until every
+writeback entry in use at that time has been freed, which covers the victims
+of earlier requests too, and then pulses ``bk_flush_done``.
 
-A scrub tick starts the scrub of the next set, and a tick during a set scrub
-is ignored. Each scrub lookup checks and corrects the row like any lookup,
-then sends the lowest valid in-service way not yet scrubbed to ``yl2_data``
-as a scrub request (``tp_dreq_op_t4`` = 4). Ways reserved by entries are
-skipped. The set is finished when no way is left.
+Two rules keep traffic from holding the walk back. While the walk is on a
+set (``flush_set``, from the cycle after the previous set ended), a request
+lookup in that set whose outcome would allocate a miss entry parks with the
+set wake event instead, so the ways of the set are released by the entries
+already there and no new one is reserved. The walk pulses
+``svc_set_left_valid`` with the set in the cycle after it leaves it, which
+wakes those requests like a retirement in the set. While the walk is parked
+on a writeback entry (``flush_wb_claim``), a request lookup that needs one
+parks on the writeback wake event, so the next freed entry is taken by the
+walk. The claim ends with the walk's next lookup outcome that is not a park
+on a writeback entry, or when the walk leaves the set.
+
+Flush and scrub both want T0 for long stretches. When both want it, the one
+that did not take the last service lookup goes first, so each gets at least
+one lookup in every four cycles in which T0 may issue.
+
+Each scrub tick adds a set to the count of sets due (``scrub_due``, up to
+15). A set scrub starts when the count is nonzero and no set is being
+scrubbed, and the next one starts in the cycle after a set ends. Each scrub
+lookup checks and corrects the row like any lookup, then sends the lowest
+valid in-service way not yet scrubbed to ``yl2_data`` as a scrub request
+(``tp_dreq_op_t4`` = 4). Ways reserved by entries are skipped. The lookup
+that sends the last way, or that finds no way left, ends the set.
 
 Miss entries
 ------------
@@ -895,7 +915,7 @@ of one kind in a cycle and none is lost.
    * - ``cs_scrub_tick``
      - in
      - 1
-     - pulse: scrub the next set (ignored while the previous set is still being scrubbed)
+     - pulse: one more set is due for scrubbing (up to 15 are carried)
    * - ``bk_event``
      - out
      - EVT x ``YL2_EVT_INC_W``

@@ -909,8 +909,8 @@ Maintenance
 A maintenance operation names a line by address, or a way by bank, set and
 way. It is looked up in the owning bank like a request, so it waits for the
 requests already acting on its line and later requests wait for it. Under
-full traffic a bank gives maintenance and scrub a lookup at least once every
-16 cycles.
+full traffic a bank gives a maintenance operation a lookup at least once in
+every 16 cycles in which its lookup pipeline can take one.
 
 .. list-table::
    :header-rows: 1
@@ -940,16 +940,65 @@ passed its set may stay valid. Lines that no L1 holds are written back
 without snoops, one way per lookup. ``IRQ_STATUS`` bit 6 is set when every
 bank has finished its walk and every write it caused has been answered.
 
+The walk's progress does not depend on the traffic, because of three rules:
+
+* While the walk is on a set, a request that would take a miss entry for a
+  line of that set (an allocating or non-allocating miss, a hit that needs
+  snoops, or a prefetch) waits, and it is looked up again when the walk
+  leaves the set. Hits that need no snoops, evictions and merges into an
+  existing entry go ahead.
+* While the walk waits for a free writeback entry, a request that needs one
+  waits as well, so the next entry freed goes to the walk.
+* The walk gets a lookup in at least one of every two cycles in which the
+  bank's lookup pipeline can take a lookup, or one of every four while a
+  patrol scrub is also due.
+
+The walk handles one way per lookup, and the lookup that handles the last
+way of a set also ends it, so a set needs at most 16 lookups (one when it
+is empty). The walk waits only for a miss entry that held a way of the set
+when the walk reached it, for the maintenance entry (one line held by L1s
+at a time) and for a free writeback entry. Each wait ends at the next
+retirement of such an entry or at the next freed writeback entry.
+
+Under any traffic a bank's walk leaves each set within 68 cycles in which
+its lookup pipeline can take a lookup, counted from the cycle in which the
+walk reached the set, plus 8 such cycles for every walk lookup that neither
+handles a way nor ends the set (a lookup that waits, or one repeated after a
+corrected tag or state error). Cycles in which the walk waits are not
+counted.
+
 Patrol scrub
 ~~~~~~~~~~~~
 
 While ``SCRUB_CTRL`` is enabled, every bank scrubs one set per
 ``SCRUB_INTERVAL`` cycles, in increasing set order and wrapping. A scrub reads
 the set's tag and state row and both beats of every valid way that no miss
-entry holds, in lookup and data slots that traffic leaves free. Correctable
-errors are written back and counted. An uncorrectable tag or state error
-follows the fatal rule above. An uncorrectable data word is stored poisoned,
-counted and logged. A scrub never changes a line's coherence state.
+entry holds. Correctable errors are written back and counted. An
+uncorrectable tag or state error follows the fatal rule above. An
+uncorrectable data word is stored poisoned, counted and logged. A scrub never
+changes a line's coherence state.
+
+Every ``SCRUB_INTERVAL`` cycles the bank's count of sets due is increased by
+one. A set that arrives due while another set is being scrubbed is carried,
+up to 15 sets, and a tick that finds 15 sets carried is lost. The bank
+scrubs due sets back to back. It needs one lookup per valid way of the set,
+at least one, and the lookup that reads the last way also ends the set. The
+scrub gets a lookup in at least one of every two cycles in which the bank's
+lookup pipeline can take a lookup, or one of every four while a flush-all
+walk is running.
+
+A due set is therefore scrubbed within 36 cycles in which the lookup pipeline
+can take a lookup (68 during a flush-all), counted from the cycle in which its
+scrub starts, plus 8 such cycles for every lookup repeated after a corrected
+tag or state error. The programmed rate is kept, with at most 15 sets
+carried, whenever the pipeline can take a lookup in at least 36 of every
+``SCRUB_INTERVAL`` cycles, or 68 during a flush-all. Sets already due when
+``SCRUB_CTRL`` is cleared are still scrubbed.
+
+The lookup pipeline of a bank can take a lookup in every cycle except those
+in which the data array of the bank holds it because a sub-bank queue is
+nearly full, and those in which completion writes hold it (a full completion
+queue, or a completion write that has waited four cycles).
 
 Prefetch
 ~~~~~~~~
