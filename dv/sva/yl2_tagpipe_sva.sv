@@ -70,12 +70,38 @@ module yl2_tagpipe_sva #(
     input [                    15:0] tp_dir_tag_wmask,
     input [16*(41-$clog2(SETS))-1:0] tp_dir_tag_wdata,
     input [                    15:0] tp_dir_state_wmask,
-    input [               16*15-1:0] tp_dir_state_wdata
+    input [               16*15-1:0] tp_dir_state_wdata,
+    input                            t2_valid,
+    input [        $clog2(SETS)-1:0] set_t2,
+    input [                    15:0] t2_oos,
+    input [16*(41-$clog2(SETS))-1:0] tag_fixed_t2,
+    input [                    15:0] tag_err_double_t2,
+    input [                     1:0] svc_kind_t0,
+    input [                     1:0] t3_svc_kind,
+    input [        $clog2(SETS)-1:0] tp_alloc_set_t3,
+    input                            flush_lock_t3,
+    input                            flush_wb_claim,
+    input                            svc_set_left_valid,
+    input                            flush_walking,
+    input                            flush_parked,
+    input [        $clog2(SETS)-1:0] flush_walk_set,
+    input                            scrub_walking,
+    input                            scrub_parked,
+    input [        $clog2(SETS)-1:0] scrub_walk_set,
+    input                            walk_outcome_t3,
+    input                            walk_progress_t3
 );
 
+  localparam SW = $clog2(SETS);
   localparam TAG_DATA_W = 41 - $clog2(SETS);
   localparam [1:0] ACT_PARK = 2'd1;
   localparam [1:0] KIND_MAINT = 2'd3;
+  localparam [1:0] SVC_FLUSH = 2'd2;
+  localparam [1:0] SVC_SCRUB = 2'd3;
+
+  // walk bounds of the interface specification (Maintenance, Patrol scrub)
+  localparam int WALK_SET_BUDGET = 68;
+  localparam int WALK_RETRY_BUDGET = 8;
 
   // array write port
   a_one_write :
@@ -208,17 +234,58 @@ module yl2_tagpipe_sva #(
   endgenerate
 
   // The same rule at the array write port, which also carries the completion
-  // writes. A state-only write is checked against a copy of every tag valid bit
-  // written since the initialization walk cleared them.
+  // writes. A state-only write is checked against a copy of the tag valid bits.
+  // The copy takes every tag write, and every row that a lookup reads refreshes
+  // the ways not written since the read, so bits flipped through the test back
+  // door are followed from the next read of their row. A way whose tag word
+  // reads as uncorrectable is not checked until its tag is written again.
   logic [15:0] valid_copy[SETS];
+  logic [15:0] valid_known[SETS];
+  logic [1:0] hist_wen;
+  logic [SW-1:0] hist_set[2];
+  logic [15:0] hist_mask[2];
+  logic [15:0] read_valid;
+  logic [15:0] read_fresh;
+
+  always_comb begin
+    for (int w = 0; w < 16; w++) read_valid[w] = tag_fixed_t2[w*TAG_DATA_W+TAG_DATA_W-1];
+    read_fresh = ~t2_oos;
+    for (int h = 0; h < 2; h++) if (hist_wen[h] && hist_set[h] == set_t2) read_fresh &= ~hist_mask[h];
+    if (tp_dir_wen && tp_dir_waddr == set_t2) read_fresh &= ~tp_dir_tag_wmask;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int row = 0; row < SETS; row++) valid_copy[row] <= 16'd0;
-    end else if (dir_init_done && tp_dir_wen) begin
-      for (int w = 0; w < 16; w++) begin
-        if (tp_dir_tag_wmask[w])
-          valid_copy[tp_dir_waddr][w] <= tp_dir_tag_wdata[w*TAG_DATA_W+TAG_DATA_W-1];
+      for (int row = 0; row < SETS; row++) begin
+        valid_copy[row]  <= 16'd0;
+        valid_known[row] <= 16'hffff;
+      end
+      hist_wen <= 2'b00;
+      hist_set[0] <= '0;
+      hist_set[1] <= '0;
+      hist_mask[0] <= '0;
+      hist_mask[1] <= '0;
+    end else begin
+      hist_wen <= {hist_wen[0], dir_init_done && tp_dir_wen};
+      hist_set[1] <= hist_set[0];
+      hist_mask[1] <= hist_mask[0];
+      hist_set[0] <= tp_dir_waddr;
+      hist_mask[0] <= tp_dir_tag_wmask;
+      if (dir_init_done && t2_valid) begin
+        for (int w = 0; w < 16; w++) begin
+          if (read_fresh[w]) begin
+            valid_copy[set_t2][w]  <= read_valid[w];
+            valid_known[set_t2][w] <= !tag_err_double_t2[w];
+          end
+        end
+      end
+      if (dir_init_done && tp_dir_wen) begin
+        for (int w = 0; w < 16; w++) begin
+          if (tp_dir_tag_wmask[w]) begin
+            valid_copy[tp_dir_waddr][w]  <= tp_dir_tag_wdata[w*TAG_DATA_W+TAG_DATA_W-1];
+            valid_known[tp_dir_waddr][w] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -228,12 +295,80 @@ module yl2_tagpipe_sva #(
       wire [14:0] state = tp_dir_state_wdata[way*15+:15];
       wire live = (state[10:3] != 8'd0) || state[14] || state[2];
       wire tag_valid = tp_dir_tag_wmask[way] ? tp_dir_tag_wdata[way*TAG_DATA_W+TAG_DATA_W-1] :
-          valid_copy[tp_dir_waddr][way];
+          (valid_copy[tp_dir_waddr][way] || !valid_known[tp_dir_waddr][way]);
       a_live_write_needs_tag :
       assert property (@(posedge clk) disable iff (!rst_n)
           dir_init_done && tp_dir_wen && tp_dir_state_wmask[way] && live |-> tag_valid);
     end
   endgenerate
+
+  // walks take T0 ahead of the queue after one cycle
+  wire walk_wants_t0 = svc_valid_t0 && (svc_kind_t0 == SVC_FLUSH || svc_kind_t0 == SVC_SCRUB);
+  a_walk_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not ((walk_wants_t0 && pick_enable_t0 && !svc_pick_t0) [*2]));
+
+  // no request takes an entry in the set of the flush walk
+  a_flush_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_kind_t3 != KIND_MAINT && flush_walking |->
+      tp_alloc_set_t3 != flush_walk_set);
+  a_flush_lock_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t3_valid && !t3_service && flush_lock_t3 |-> !tp_alloc_valid_t3 ||
+      tp_alloc_kind_t3 == KIND_MAINT);
+
+  // no request takes the writeback entry the walk waits for
+  a_flush_wb_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_t3 && !t3_service && flush_wb_claim |->
+      tp_alloc_valid_t3 && tp_alloc_kind_t3 == KIND_MAINT);
+
+  // Per-set bounds of the walks, in cycles in which T0 may issue, with more
+  // for every walk lookup that neither handles a way nor ends the set. The
+  // cycles in which a walk is parked are not counted.
+  int flush_budget;
+  int scrub_budget;
+  logic [SW-1:0] flush_budget_set;
+  logic flush_budget_on;
+  logic [SW-1:0] scrub_budget_set;
+  logic scrub_budget_on;
+  wire walk_retry_t3 = walk_outcome_t3 && !walk_progress_t3;
+  wire flush_retry_t3 = walk_retry_t3 && t3_svc_kind == SVC_FLUSH;
+  wire scrub_retry_t3 = walk_retry_t3 && t3_svc_kind == SVC_SCRUB;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_budget     <= WALK_SET_BUDGET;
+      flush_budget_set <= '0;
+      flush_budget_on  <= 1'b0;
+      scrub_budget     <= WALK_SET_BUDGET;
+      scrub_budget_set <= '0;
+      scrub_budget_on  <= 1'b0;
+    end else begin
+      flush_budget_on  <= flush_walking;
+      flush_budget_set <= flush_walk_set;
+      if (!flush_walking || !flush_budget_on || flush_walk_set != flush_budget_set) begin
+        flush_budget <= WALK_SET_BUDGET - int'(pick_enable_t0 && !flush_parked);
+      end else begin
+        flush_budget <= flush_budget - int'(pick_enable_t0 && !flush_parked) +
+            (flush_retry_t3 ? WALK_RETRY_BUDGET : 0);
+      end
+      scrub_budget_on  <= scrub_walking;
+      scrub_budget_set <= scrub_walk_set;
+      if (!scrub_walking || !scrub_budget_on || scrub_walk_set != scrub_budget_set) begin
+        scrub_budget <= WALK_SET_BUDGET - int'(pick_enable_t0 && !scrub_parked);
+      end else begin
+        scrub_budget <= scrub_budget - int'(pick_enable_t0 && !scrub_parked) +
+            (scrub_retry_t3 ? WALK_RETRY_BUDGET : 0);
+      end
+    end
+  end
+
+  a_flush_set_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_walking |-> flush_budget >= 0);
+  a_scrub_set_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_walking |-> scrub_budget >= 0);
 
 endmodule
 

@@ -294,6 +294,8 @@ module yl2_tagpipe #(
   wire [511:0] payload_data_t4;
   wire [ 63:0] payload_mask_t4;
   wire [  1:0] payload_poison_t4;
+  wire         svc_set_left_valid;
+  wire [SW-1:0] svc_set_left;
 
   yl2_tagpipe_inq #(
       .SETS  (SETS),
@@ -334,6 +336,8 @@ module yl2_tagpipe #(
       .ms_retire_idx       (ms_retire_idx),
       .ms_retire_set       (ms_retire_set),
       .mm_wb_freed         (mm_wb_freed),
+      .svc_set_left_valid  (svc_set_left_valid),
+      .svc_set_left        (svc_set_left),
       .payload_data_t4     (payload_data_t4),
       .payload_mask_t4     (payload_mask_t4),
       .payload_poison_t4   (payload_poison_t4)
@@ -744,6 +748,19 @@ module yl2_tagpipe #(
   wire [            5:0] held_idx_t3;
   wire [           15:0] reserved_t3;
   wire                   maint_free_t3;
+  wire                   flush_lock_t3;
+  wire                   flush_wb_claim;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   flush_walking;
+  wire                   flush_parked;
+  wire [         SW-1:0] flush_walk_set;
+  wire                   scrub_walking;
+  wire                   scrub_parked;
+  wire [         SW-1:0] scrub_walk_set;
+  wire                   walk_outcome_t3;
+  wire                   walk_progress_t3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   yl2_tagpipe_svc #(
       .SETS(SETS),
@@ -813,7 +830,19 @@ module yl2_tagpipe #(
       .ms_retire_idx      (ms_retire_idx),
       .ms_retire_set      (ms_retire_set),
       .mm_wb_freed        (mm_wb_freed),
-      .mm_wb_freed_idx    (mm_wb_freed_idx)
+      .mm_wb_freed_idx    (mm_wb_freed_idx),
+      .flush_lock_t3      (flush_lock_t3),
+      .flush_wb_claim     (flush_wb_claim),
+      .svc_set_left_valid (svc_set_left_valid),
+      .svc_set_left       (svc_set_left),
+      .flush_walking      (flush_walking),
+      .flush_parked       (flush_parked),
+      .flush_walk_set     (flush_walk_set),
+      .scrub_walking      (scrub_walking),
+      .scrub_parked       (scrub_parked),
+      .scrub_walk_set     (scrub_walk_set),
+      .walk_outcome_t3    (walk_outcome_t3),
+      .walk_progress_t3   (walk_progress_t3)
   );
 
   yl2_tagpipe_dec #(
@@ -891,6 +920,8 @@ module yl2_tagpipe #(
       .mm_wb_free_idx         (mm_wb_free_idx),
       .cfg_class_of_src       (cfg_class_of_src),
       .cfg_way_mask           (cfg_way_mask),
+      .t3_flush_lock          (flush_lock_t3),
+      .flush_wb_claim         (flush_wb_claim),
       .tp_alloc_valid_t3      (tp_alloc_valid_t3),
       .tp_alloc_kind_t3       (tp_alloc_kind_t3),
       .tp_alloc_line_t3       (tp_alloc_line_t3),

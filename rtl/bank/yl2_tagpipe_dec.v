@@ -90,6 +90,10 @@ module yl2_tagpipe_dec #(
     input [17:0] cfg_class_of_src,
     input [63:0] cfg_way_mask,
 
+    // held back for the flush walk
+    input t3_flush_lock,
+    input flush_wb_claim,
+
     // miss entry allocation and merge
     output reg                    tp_alloc_valid_t3,
     output reg [             1:0] tp_alloc_kind_t3,
@@ -346,7 +350,9 @@ module yl2_tagpipe_dec #(
     input with_data;
     input with_grant;
     begin
-      if (!entry_free) begin
+      if (t3_flush_lock) begin
+        park(WAIT_SET, 6'd0);
+      end else if (!entry_free) begin
         park(WAIT_ANY, 6'd0);
       end else begin
         tp_alloc_valid_t3       = 1'b1;
@@ -626,7 +632,9 @@ module yl2_tagpipe_dec #(
       endcase
 
     end else if (opcode == YL2_OPC_READ_UNCACHED) begin
-      if (!entry_free) begin
+      if (t3_flush_lock) begin
+        park(WAIT_SET, 6'd0);
+      end else if (!entry_free) begin
         park(WAIT_ANY, 6'd0);
       end else begin
         tp_alloc_valid_t3     = 1'b1;
@@ -642,11 +650,13 @@ module yl2_tagpipe_dec #(
       end
 
     end else if (allocating) begin
-      if (!entry_free) begin
+      if (t3_flush_lock) begin
+        park(WAIT_SET, 6'd0);
+      end else if (!entry_free) begin
         park(WAIT_ANY, 6'd0);
       end else if (!victim_found) begin
         park(WAIT_SET, 6'd0);
-      end else if (victim_needs_wb && !mm_wb_avail) begin
+      end else if (victim_needs_wb && (!mm_wb_avail || flush_wb_claim)) begin
         park(WAIT_WB, 6'd0);
       end else begin
         tp_alloc_valid_t3     = 1'b1;

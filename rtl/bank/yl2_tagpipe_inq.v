@@ -43,6 +43,8 @@ module yl2_tagpipe_inq #(
     input [             5:0] ms_retire_idx,
     input [$clog2(SETS)-1:0] ms_retire_set,
     input                    mm_wb_freed,
+    input                    svc_set_left_valid,
+    input [$clog2(SETS)-1:0] svc_set_left,
 
     output [511:0] payload_data_t4,
     output [ 63:0] payload_mask_t4,
@@ -187,8 +189,9 @@ module yl2_tagpipe_inq #(
         WAIT_ENTRY: wake[check] = ms_retire_valid && (ms_retire_idx == wait_entry[check]);
         WAIT_ANY: wake[check] = ms_retire_valid;
         WAIT_SET:
-        wake[check] = ms_retire_valid &&
-            (ms_retire_set == header[check][YL2_OFFSET_W+YL2_BANK_W+:SW]);
+        wake[check] = (ms_retire_valid &&
+            (ms_retire_set == header[check][YL2_OFFSET_W+YL2_BANK_W+:SW])) ||
+            (svc_set_left_valid && (svc_set_left == header[check][YL2_OFFSET_W+YL2_BANK_W+:SW]));
         WAIT_WB: wake[check] = mm_wb_freed;
         default: wake[check] = 1'b0;
       endcase

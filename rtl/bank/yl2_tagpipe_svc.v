@@ -78,7 +78,23 @@ module yl2_tagpipe_svc #(
     input [             5:0] ms_retire_idx,
     input [$clog2(SETS)-1:0] ms_retire_set,
     input                    mm_wb_freed,
-    input [             3:0] mm_wb_freed_idx
+    input [             3:0] mm_wb_freed_idx,
+
+    // hold on requests while the flush walk is on a set
+    output                        flush_lock_t3,
+    output reg                    flush_wb_claim,
+    output reg                    svc_set_left_valid,
+    output reg [$clog2(SETS)-1:0] svc_set_left,
+
+    // for the checker
+    output                    flush_walking,
+    output                    flush_parked,
+    output [$clog2(SETS)-1:0] flush_walk_set,
+    output                    scrub_walking,
+    output                    scrub_parked,
+    output [$clog2(SETS)-1:0] scrub_walk_set,
+    output                    walk_outcome_t3,
+    output                    walk_progress_t3
 );
 
   // the shared constants are included whole
@@ -97,6 +113,7 @@ module yl2_tagpipe_svc #(
   localparam [SW-1:0] LAST_SET = LAST_SET_NUMBER[SW-1:0];
   localparam [SW-1:0] SET_ONE = 1;
   localparam FORCE_AFTER = 15;
+  localparam [3:0] DUE_MAX = 4'd15;
 
   localparam [1:0] PH_READY = 2'd0;
   localparam [1:0] PH_PIPE = 2'd1;
@@ -155,6 +172,7 @@ module yl2_tagpipe_svc #(
   reg  [     1:0] scrub_wait;
   reg  [     5:0] scrub_entry;
   reg             scrub_ecc;
+  reg  [     3:0] scrub_due;
 
   // writeback entries in use, for the flush drain
   reg  [    15:0] wb_busy;
@@ -166,15 +184,22 @@ module yl2_tagpipe_svc #(
   wire            flush_want = flush_active && (flush_phase == PH_READY);
   wire            scrub_want = scrub_active && (scrub_phase == PH_READY);
   reg  [     3:0] wait_count;
+  reg             scrub_turn;
+
+  // the two walks take turns when both want T0
+  wire            flush_first = flush_want && !(scrub_want && scrub_turn);
+
+  // the walks take T0 ahead of the queue after one cycle, maintenance after fifteen
+  wire            force_due = mnt_want ? (wait_count == FORCE_AFTER[3:0]) : (wait_count != 4'd0);
 
   assign svc_valid_t0 = dir_init_done && (mnt_want || flush_want || scrub_want);
-  assign svc_force_t0 = svc_valid_t0 && (wait_count == FORCE_AFTER[3:0]);
+  assign svc_force_t0 = svc_valid_t0 && force_due;
   assign svc_line_t0 = mnt_want ? mnt_line :
-      flush_want ? {{TAG_W{1'b0}}, flush_set, BANK_BITS} : {{TAG_W{1'b0}}, scrub_set, BANK_BITS};
+      flush_first ? {{TAG_W{1'b0}}, flush_set, BANK_BITS} : {{TAG_W{1'b0}}, scrub_set, BANK_BITS};
   assign svc_kind_t0 = mnt_want ? (mnt_by_way ? SVC_MNT_WAY : SVC_MNT_ADDR) :
-      flush_want ? SVC_FLUSH : SVC_SCRUB;
+      flush_first ? SVC_FLUSH : SVC_SCRUB;
   assign svc_op_t0 = mnt_op;
-  assign svc_ecc_replayed_t0 = mnt_want ? mnt_ecc : flush_want ? flush_ecc : scrub_ecc;
+  assign svc_ecc_replayed_t0 = mnt_want ? mnt_ecc : flush_first ? flush_ecc : scrub_ecc;
   assign bk_mnt_ready = dir_init_done && !mnt_busy;
 
   wire pick_mnt = svc_pick_t0 && mnt_want;
@@ -187,6 +212,14 @@ module yl2_tagpipe_svc #(
       if (wait_count != FORCE_AFTER[3:0]) wait_count <= wait_count + 4'd1;
     end else begin
       wait_count <= 4'd0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_turn <= 1'b0;
+    end else if (svc_pick_t0 && !mnt_want) begin
+      scrub_turn <= flush_first;
     end
   end
 
@@ -358,10 +391,12 @@ module yl2_tagpipe_svc #(
           else set_end = 1'b1;
         end else if (walk_flush) begin
           operate();
+          if (svc_acted_t3 && walk_left == walk_onehot) set_end = 1'b1;
         end else begin
           way_done       = walk_onehot;
           svc_dreq_t3    = 1'b1;
           svc_dreq_op_t3 = DREQ_SCRUB;
+          if (walk_free == walk_onehot) set_end = 1'b1;
         end
       end
     endcase
@@ -374,6 +409,24 @@ module yl2_tagpipe_svc #(
   wire outcome_scrub = outcome && (t3_svc_kind == SVC_SCRUB);
   wire parked = done_action_t3 == ACT_PARK;
   wire [15:0] wb_busy_next = (wb_busy | wb_alloc_bit) & ~wb_freed_bit;
+  wire flush_leaves = outcome_flush && svc_applied_t3 && set_end;
+  wire scrub_ends = outcome_scrub && svc_applied_t3 && set_end;
+
+  // a starting set takes this cycle's tick first, otherwise a carried one
+  wire scrub_start = (!scrub_active || scrub_ends) && (cs_scrub_tick || scrub_due != 4'd0);
+  wire due_add = cs_scrub_tick && !scrub_start && (scrub_due != DUE_MAX);
+  wire due_take = scrub_start && !cs_scrub_tick;
+
+  // requests of the walk's set
+  assign flush_walking = flush_active && (flush_phase != PH_DRAIN);
+  assign flush_parked = flush_walking && (flush_phase == PH_PARKED);
+  assign flush_walk_set = flush_set;
+  assign flush_lock_t3 = flush_walking && (set_t3 == flush_set);
+  assign scrub_walking = scrub_active;
+  assign scrub_parked = scrub_active && (scrub_phase == PH_PARKED);
+  assign scrub_walk_set = scrub_set;
+  assign walk_outcome_t3 = outcome_flush || outcome_scrub;
+  assign walk_progress_t3 = svc_applied_t3 && (set_end || way_done != 16'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,11 +460,26 @@ module yl2_tagpipe_svc #(
       scrub_wait          <= WAIT_ENTRY;
       scrub_entry         <= 6'd0;
       scrub_ecc           <= 1'b0;
+      scrub_due           <= 4'd0;
       wb_busy             <= 16'd0;
+      flush_wb_claim      <= 1'b0;
+      svc_set_left_valid  <= 1'b0;
+      svc_set_left        <= {SW{1'b0}};
     end else begin
-      bk_mnt_done   <= 1'b0;
-      bk_flush_done <= 1'b0;
-      wb_busy       <= wb_busy_next;
+      bk_mnt_done        <= 1'b0;
+      bk_flush_done      <= 1'b0;
+      wb_busy            <= wb_busy_next;
+
+      // wakes the requests that the walk held in its set
+      svc_set_left_valid <= flush_leaves;
+      svc_set_left       <= flush_set;
+
+      // the next freed writeback entry goes to a walk parked on one
+      if (!flush_walking || flush_leaves) begin
+        flush_wb_claim <= 1'b0;
+      end else if (outcome_flush && svc_applied_t3) begin
+        flush_wb_claim <= parked && (done_wait_t3 == WAIT_WB);
+      end
 
       // maintenance
       if (cs_mnt_valid && bk_mnt_ready) begin
@@ -523,13 +591,17 @@ module yl2_tagpipe_svc #(
         end
       end
 
-      // scrub, a tick during a set scrub is dropped
-      if (cs_scrub_tick && !scrub_active) begin
-        scrub_active <= 1'b1;
+      // scrub, ticks that arrive during a set scrub are carried
+      if (due_add) scrub_due <= scrub_due + 4'd1;
+      else if (due_take) scrub_due <= scrub_due - 4'd1;
+
+      if (!scrub_active || scrub_ends) begin
+        if (scrub_ends) scrub_set <= scrub_set + SET_ONE;
+        scrub_active <= scrub_start;
         scrub_phase  <= PH_READY;
         scrub_ways   <= 16'd0;
         scrub_ecc    <= 1'b0;
-      end else if (scrub_active) begin
+      end else begin
         if (scrub_phase == PH_PARKED && wake_of(
                 scrub_wait,
                 scrub_entry,
@@ -544,10 +616,7 @@ module yl2_tagpipe_svc #(
         if (outcome_scrub) begin
           scrub_ecc  <= !svc_applied_t3 && done_ecc_t3;
           scrub_ways <= scrub_ways | (svc_applied_t3 ? way_done : 16'd0);
-          if (svc_applied_t3 && set_end) begin
-            scrub_active <= 1'b0;
-            scrub_set    <= scrub_set + SET_ONE;
-          end else if (parked) begin
+          if (parked) begin
             scrub_phase <= PH_PARKED;
             scrub_wait  <= done_wait_t3;
             scrub_entry <= done_entry_t3;
