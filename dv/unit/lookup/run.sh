@@ -5,7 +5,7 @@ build=${1:-$root/build/unitverif/lookup}
 mkdir -p "$build"
 cd "$root"
 
-tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries"
+tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot scrub_rate victim_merge backdoor_move"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \

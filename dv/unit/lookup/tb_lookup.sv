@@ -9,6 +9,9 @@ module tb_lookup;
   localparam STATE_CODE_W = 21;
   localparam [1:0] BANK = 2'd2;
   localparam MAX_OUT = 4096;
+  // the 32 miss entries and the maintenance entry
+  localparam ENTRIES = 33;
+  localparam MAINT = 32;
 
   localparam OUT_HIT = 0;
   localparam OUT_TXN = 1;
@@ -121,7 +124,8 @@ module tb_lookup;
 
   // data array and writeback entries
   logic tp_dreq_valid_t4, tp_dreq_amo_size_t4, dt_hold;
-  logic [1:0] tp_dreq_op_t4, tp_dreq_poison_t4;
+  logic [2:0] tp_dreq_op_t4;
+  logic [1:0] tp_dreq_poison_t4;
   logic [SW-1:0] tp_dreq_set_t4;
   logic [3:0] tp_dreq_way_t4, tp_dreq_wb_idx_t4, tp_dreq_amo_op_t4;
   logic [511:0] tp_dreq_data_t4;
@@ -129,7 +133,10 @@ module tb_lookup;
   logic [ 52:0] tp_dreq_gnt_hdr_t4;
   logic [  5:0] tp_dreq_amo_offset_t4;
   logic mm_wb_avail, mm_wb_freed;
-  logic [3:0] mm_wb_free_idx;
+  logic [3:0] mm_wb_free_idx, mm_wb_freed_idx;
+
+  // flush and scrub
+  logic flush_start, flush_done, scrub_tick;
   logic tp_wb_alloc_t3, tp_wb_array_t3, tp_wb_wait_t3;
   logic [41:0] tp_wb_line_t3;
 
@@ -156,6 +163,7 @@ module tb_lookup;
 
   yl2_tagpipe #(
       .SETS   (SETS),
+      .BANK   (BANK),
       .PART_EN(1),
       .AMO_EN (1)
   ) u_tagpipe (
@@ -194,9 +202,9 @@ module tb_lookup;
       .cs_mnt_set             ('0),
       .cs_mnt_way             (4'd0),
       .bk_mnt_done            (),
-      .cs_flush_start         (1'b0),
-      .bk_flush_done          (),
-      .cs_scrub_tick          (1'b0),
+      .cs_flush_start         (flush_start),
+      .bk_flush_done          (flush_done),
+      .cs_scrub_tick          (scrub_tick),
       .tp_dir_ren_t0          (tp_dir_ren_t0),
       .tp_dir_raddr_t0        (tp_dir_raddr_t0),
       .dir_tag_code_t1        (dir_tag_code_t1),
@@ -290,7 +298,7 @@ module tb_lookup;
       .tp_wb_wait_t3          (tp_wb_wait_t3),
       .tp_wb_poison_t3        (),
       .mm_wb_freed            (mm_wb_freed),
-      .mm_wb_freed_idx        (4'd0)
+      .mm_wb_freed_idx        (mm_wb_freed_idx)
   );
 
   // knobs
@@ -343,6 +351,9 @@ module tb_lookup;
 
   // ways taken out of use by an injected uncorrectable tag error
   bit [15:0] ref_oos[SETS];
+
+  // ways valid when the flush started and not yet dropped
+  bit flush_pending[SETS][16];
 
   // owner number is a don't care while the owner is not valid
   function automatic bit dir_same(logic [14:0] a, logic [14:0] b);
@@ -535,46 +546,47 @@ module tb_lookup;
   endfunction
 
   // miss entry model
-  bit e_valid[32];
-  int e_kind[32];
-  logic [41:0] e_line[32];
-  int e_set[32];
-  int e_way[32];
-  int e_src[32];
-  logic [3:0] e_opc[32];
-  bit e_gnt[32];
-  logic [1:0] e_gstate[32];
-  bit e_gdata[32];
-  bit e_credit[32];
-  logic [14:0] e_dir[32];
-  logic [7:0] e_targets[32];
-  bit e_snp_opc[32];
-  bit e_victim[32];
-  logic [41:0] e_vline[32];
-  logic [14:0] e_vdir[32];
-  bit e_wb[32];
-  int e_wb_idx[32];
-  int e_merges[32];
-  int e_phase[32];
-  int e_timer[32];
-  int e_alloc_cycle[32];
-  logic [14:0] e_newdir[32];
-  bit e_cmp_tag[32];
-  bit e_granted[32];
-  bit e_gntn_sent[32];
+  bit e_valid[ENTRIES];
+  int e_kind[ENTRIES];
+  logic [41:0] e_line[ENTRIES];
+  int e_set[ENTRIES];
+  int e_way[ENTRIES];
+  int e_src[ENTRIES];
+  logic [3:0] e_opc[ENTRIES];
+  bit e_gnt[ENTRIES];
+  logic [1:0] e_gstate[ENTRIES];
+  bit e_gdata[ENTRIES];
+  bit e_credit[ENTRIES];
+  logic [14:0] e_dir[ENTRIES];
+  logic [7:0] e_targets[ENTRIES];
+  bit e_snp_opc[ENTRIES];
+  bit e_victim[ENTRIES];
+  logic [41:0] e_vline[ENTRIES];
+  logic [14:0] e_vdir[ENTRIES];
+  bit e_wb[ENTRIES];
+  int e_wb_idx[ENTRIES];
+  int e_merges[ENTRIES];
+  int e_phase[ENTRIES];
+  int e_timer[ENTRIES];
+  int e_alloc_cycle[ENTRIES];
+  logic [14:0] e_newdir[ENTRIES];
+  bit e_cmp_tag[ENTRIES];
+  bit e_cmp_valid[ENTRIES];
+  bit e_granted[ENTRIES];
+  bit e_gntn_sent[ENTRIES];
   int entries_used;
-  bit merge_ok_now[32];
-  bit merge_ok_prev[32];
+  bit merge_ok_now[ENTRIES];
+  bit merge_ok_prev[ENTRIES];
   int allocs, merges_seen, retires;
 
   // recently retired entries for the one-cycle CAM window
-  int rr_cycle[32];
-  logic [41:0] rr_line[32];
-  logic [41:0] rr_vline[32];
-  bit rr_victim[32];
-  int rr_set[32];
-  int rr_way[32];
-  bit rr_reserve[32];
+  int rr_cycle[ENTRIES];
+  logic [41:0] rr_line[ENTRIES];
+  logic [41:0] rr_vline[ENTRIES];
+  bit rr_victim[ENTRIES];
+  int rr_set[ENTRIES];
+  int rr_way[ENTRIES];
+  bit rr_reserve[ENTRIES];
 
   function automatic bit reserves_way(int i);
     return e_kind[i] != 1;
@@ -587,7 +599,7 @@ module tb_lookup;
     ms_cam_victim_t2 = 1'b0;
     ms_cam_mergeable_t2 = 1'b0;
     ms_set_ways_t2 = '0;
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (e_valid[i]) begin
         if (e_line[i] == tp_cam_line_t2) begin
           ms_cam_hit_t2 = 1'b1;
@@ -598,7 +610,8 @@ module tb_lookup;
           ms_cam_hit_t2 = 1'b1;
           ms_cam_idx_t2 = 6'(i);
           ms_cam_victim_t2 = 1'b1;
-          ms_cam_mergeable_t2 = 1'b0;
+          // the flag describes the entry, whichever of its lines matched
+          ms_cam_mergeable_t2 = e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
         end
         if (e_set[i] == int'(tp_cam_set_t2) && reserves_way(i)) ms_set_ways_t2[e_way[i]] = 1'b1;
       end
@@ -608,9 +621,10 @@ module tb_lookup;
   always_comb begin
     ms_alloc_idx = 6'd63;
     for (int i = 31; i >= 0; i--) if (!e_valid[i] && i < max_entries) ms_alloc_idx = 6'(i);
+    if (tp_alloc_kind_t3 == 2'd3) ms_alloc_idx = 6'(MAINT);
   end
 
-  assign ms_maint_free = 1'b1;
+  assign ms_maint_free = !e_valid[MAINT];
 
   // grant credits taken by the entries
   logic take_valid;
@@ -823,13 +837,13 @@ module tb_lookup;
   // an entry that the lookup in T3 at cycle t must have seen holds the line
   function automatic bit line_busy(logic [41:0] line, int t3_cycle, output int idx);
     idx = -1;
-    for (int i = 0; i < 32; i++)
+    for (int i = 0; i < ENTRIES; i++)
     if (e_valid[i] && e_alloc_cycle[i] < t3_cycle &&
         (e_line[i] == line || (e_victim[i] && e_vline[i] == line))) begin
       idx = i;
       return 1'b1;
     end
-    for (int i = 0; i < 32; i++)
+    for (int i = 0; i < ENTRIES; i++)
     if (rr_cycle[i] >= t3_cycle - 1 && (rr_line[i] == line || (rr_victim[i] && rr_vline[i] == line)))
     begin
       idx = i;
@@ -849,10 +863,10 @@ module tb_lookup;
     mask = cfg_way_mask[cls*16+:16];
     if (mask != 0) allowed = mask;
     reserved = '0;
-    for (int i = 0; i < 32; i++)
+    for (int i = 0; i < ENTRIES; i++)
     if (e_valid[i] && e_set[i] == s && reserves_way(i)) reserved[e_way[i]] = 1'b1;
     if (count_retired)
-      for (int i = 0; i < 32; i++)
+      for (int i = 0; i < ENTRIES; i++)
       if (rr_cycle[i] == cycle - 1 && rr_set[i] == s && rr_reserve[i]) reserved[rr_way[i]] = 1'b1;
     cand = allowed & ~reserved & ~ref_oos[s];
     inv = '0;
@@ -898,6 +912,47 @@ module tb_lookup;
   bit pend_wbread;
   int pend_wb_set, pend_wb_way, pend_wb_idx;
   int t3_events, t4_grants;
+
+  // flush and scrub observation
+  bit flush_on;
+  bit flush_wb_line[logic [41:0]];
+  int flush_drops, flush_maint, flush_wbs;
+  int scrub_reads;
+  int scrub_last_set;
+  int scrub_progress;
+  logic [41:0] line_t3;
+  int cov_victim_mergeable;
+  int cov_victim_parked;
+  int cov_lock_parked;
+  int cov_claim_parked;
+  int last_alloc_cycle;
+  bit last_alloc_victim;
+  logic [41:0] last_alloc_vline;
+  bit flush_done_seen;
+  int flush_done_cycle;
+  int flush_set_longest;
+  int flush_set_longest_at;
+  int flush_set_since;
+  int flush_set_seen;
+
+  // a flush drop reaches the array at T4 with the tag valid bit clear
+  task automatic flush_drop_check();
+    int s;
+    s = int'(tp_dir_waddr);
+    for (int w = 0; w < 16; w++) begin
+      if (!tp_dir_tag_wmask[w] || tp_dir_tag_wdata[w*(TAG_W+1)+TAG_W] || !ref_valid[s][w]) continue;
+      if (ref_dir[s][w][10:3] != 0 || ref_dir[s][w][14])
+        fail($sformatf("line %h dropped by the flush while L1s hold it (%h)", ref_line[s][w],
+                       ref_dir[s][w]));
+      if (ref_dir[s][w][2] && !flush_wb_line.exists(ref_line[s][w]))
+        fail($sformatf("dirty line %h dropped by the flush without a writeback", ref_line[s][w]));
+      if (flush_wb_line.exists(ref_line[s][w])) flush_wb_line.delete(ref_line[s][w]);
+      ref_valid[s][w] = 1'b0;
+      ref_dir[s][w] = '0;
+      flush_pending[s][w] = 1'b0;
+      flush_drops++;
+    end
+  endtask
 
   // coverage
   int cov_hazard;
@@ -951,6 +1006,17 @@ module tb_lookup;
       pend_wbread = 1'b0;
     end else if (tp_dreq_valid_t4 && tp_dreq_op_t4 == 2'd1) begin
       fail("victim read without a dirty victim");
+    end
+
+    if (tp_dreq_valid_t4 && tp_dreq_op_t4 == 3'd4 && !dreq_used) begin
+      s = int'(tp_dreq_set_t4);
+      w = int'(tp_dreq_way_t4);
+      dreq_used = 1'b1;
+      scrub_reads++;
+      if (!ref_valid[s][w]) fail($sformatf("scrub read of set %0d way %0d, which is invalid", s, w));
+      if (scrub_last_set < 0) scrub_progress = s;
+      else scrub_progress += (s - scrub_last_set + SETS) % SETS;
+      scrub_last_set = s;
     end
 
     if (!tp_gnt_issue_valid_t4) begin
@@ -1059,6 +1125,9 @@ module tb_lookup;
       idx = int'(tp_merge_idx_t3);
       if (tp_alloc_valid_t3) fail("merge and allocation in one cycle");
       if (idx >= 32 || !e_valid[idx]) fail($sformatf("merge into idle entry %0d", idx));
+      else if (e_line[idx] != line_t3)
+        fail($sformatf("request for line %h merged into entry %0d of line %h", line_t3, idx,
+                       e_line[idx]));
       else if (!(merge_ok_prev[idx] || (e_kind[idx] == 0 && e_alloc_cycle[idx] == cycle - 1)) || e_merges[idx] >= 4)
         fail($sformatf(
              "merge into entry %0d kind %0d phase %0d merges %0d",
@@ -1071,8 +1140,101 @@ module tb_lookup;
       merges_seen++;
     end
 
+    // flush of a dirty line that no L1 holds, dropped at T4 after a read into a writeback entry
+    if (tp_wb_alloc_t3 && !tp_alloc_valid_t3) begin
+      line = tp_wb_line_t3;
+      s = set_of(line);
+      w = find_way(line);
+      if (!flush_on) fail($sformatf("writeback entry for line %h without a request or flush", line));
+      else if (w < 0) fail($sformatf("flush writeback of line %h, which is absent", line));
+      else if (!ref_dir[s][w][2] || ref_dir[s][w][10:3] != 0 || ref_dir[s][w][14])
+        fail($sformatf("flush writeback without snoops of line %h state %h", line, ref_dir[s][w]));
+      else if (!tp_wb_array_t3 || tp_wb_wait_t3)
+        fail($sformatf("flush writeback of line %h array %0d wait %0d", line, tp_wb_array_t3,
+                       tp_wb_wait_t3));
+      if (!mm_wb_avail) fail("writeback entry reserved while none is free");
+      if (w >= 0) begin
+        flush_wb_line[line] = 1'b1;
+        flush_wbs++;
+        wb_busy[mm_wb_free_idx] = 1'b1;
+        wb_array[mm_wb_free_idx] = 1'b1;
+        wb_got_array[mm_wb_free_idx] = 1'b0;
+        wb_released[mm_wb_free_idx] = 1'b1;
+        wb_timer[mm_wb_free_idx] = 3 + rnd(20);
+        pend_wbread = 1'b1;
+        pend_wb_set = s;
+        pend_wb_way = w;
+        pend_wb_idx = int'(mm_wb_free_idx);
+      end
+      return;
+    end
+
     if (!tp_alloc_valid_t3) return;
     t3_events++;
+
+    // flush of a line held by L1s, through the maintenance entry
+    if (tp_alloc_kind_t3 == 2'd3) begin
+      logic [7:0] holders;
+      line = tp_alloc_line_t3;
+      s = set_of(line);
+      w = find_way(line);
+      if (!flush_on) begin
+        fail($sformatf("maintenance entry allocated for line %h without a flush", line));
+        return;
+      end
+      if (w < 0 || int'(tp_alloc_way_t3) != w) begin
+        fail($sformatf("flush entry for line %h way %0d, line in way %0d", line, tp_alloc_way_t3, w));
+        return;
+      end
+      if (e_valid[MAINT]) fail("second maintenance entry allocated");
+      holders = ref_dir[s][w][10:3] | (ref_dir[s][w][14] ? 8'(1 << ref_dir[s][w][13:11]) : 8'h00);
+      if (holders == 0) fail($sformatf("flush entry for line %h that no L1 holds", line));
+      if (tp_alloc_snp_targets_t3 != holders || tp_alloc_snp_opcode_t3 != YL2_SNP_INVALIDATE)
+        fail($sformatf("flush of line %h snoops %h op %0d, holders %h", line,
+                       tp_alloc_snp_targets_t3, tp_alloc_snp_opcode_t3, holders));
+      if (!tp_alloc_wb_t3 || !tp_wb_alloc_t3 || !tp_wb_wait_t3 ||
+          tp_wb_array_t3 != ref_dir[s][w][2] || tp_wb_line_t3 != line)
+        fail($sformatf("flush of line %h writeback %0d/%0d wait %0d array %0d", line,
+                       tp_alloc_wb_t3, tp_wb_alloc_t3, tp_wb_wait_t3, tp_wb_array_t3));
+      if (!mm_wb_avail) fail("writeback entry reserved while none is free");
+      wb_busy[mm_wb_free_idx] = 1'b1;
+      wb_array[mm_wb_free_idx] = tp_wb_array_t3;
+      wb_got_array[mm_wb_free_idx] = 1'b0;
+      wb_released[mm_wb_free_idx] = 1'b0;
+      wb_timer[mm_wb_free_idx] = 3 + rnd(20);
+      if (ref_dir[s][w][2]) begin
+        pend_wbread = 1'b1;
+        pend_wb_set = s;
+        pend_wb_way = w;
+        pend_wb_idx = int'(mm_wb_free_idx);
+      end
+      e_valid[MAINT] = 1'b1;
+      e_kind[MAINT] = 3;
+      e_line[MAINT] = line;
+      e_set[MAINT] = s;
+      e_way[MAINT] = w;
+      e_src[MAINT] = 0;
+      e_opc[MAINT] = '0;
+      e_gnt[MAINT] = 1'b0;
+      e_gdata[MAINT] = 1'b0;
+      e_credit[MAINT] = 1'b0;
+      e_dir[MAINT] = ref_dir[s][w];
+      e_targets[MAINT] = holders;
+      e_snp_opc[MAINT] = YL2_SNP_INVALIDATE;
+      e_victim[MAINT] = 1'b0;
+      e_wb[MAINT] = 1'b1;
+      e_wb_idx[MAINT] = int'(mm_wb_free_idx);
+      e_merges[MAINT] = 0;
+      e_phase[MAINT] = PH_WAIT;
+      e_timer[MAINT] = fill_min + rnd(fill_max - fill_min + 1);
+      e_alloc_cycle[MAINT] = cycle;
+      e_granted[MAINT] = 1'b0;
+      e_gntn_sent[MAINT] = 1'b0;
+      entries_used++;
+      flush_maint++;
+      return;
+    end
+
     src = int'(tp_alloc_src_t3);
     line = tp_alloc_line_t3;
     s = set_of(line);
@@ -1172,6 +1334,7 @@ module tb_lookup;
       w = int'(tp_alloc_way_t3);
       if (!victim_ok(s, src, w, 1'b0, why) && !victim_ok(s, src, w, 1'b1, why2))
         fail($sformatf("line %h victim: %s", line, why));
+      flush_pending[s][w] = 1'b0;
       if (tp_alloc_victim_t3 != ref_valid[s][w])
         fail($sformatf(
              "victim flag %0d for way %0d valid %0d", tp_alloc_victim_t3, w, ref_valid[s][w]));
@@ -1243,6 +1406,10 @@ module tb_lookup;
         fail("non-allocating miss with a victim");
     end
 
+    last_alloc_cycle = cycle;
+    last_alloc_victim = tp_alloc_victim_t3;
+    last_alloc_vline = tp_alloc_victim_line_t3;
+
     // entry model
     idx = int'(ms_alloc_idx);
     e_valid[idx] = 1'b1;
@@ -1299,6 +1466,13 @@ module tb_lookup;
         if (e_gnt[i]) e_newdir[i] = dir_word(1'b0, 8'(1 << rb), 1'b1, rb, 2);
         else e_newdir[i] = dir_word(1'b0, 8'h00, 1'b0, 0, 2);
         e_cmp_tag[i] = 1'b1;
+        e_cmp_valid[i] = 1'b1;
+      end
+      3: begin
+        // a flush of a line held by L1s drops the line once the snoops are answered
+        e_newdir[i] = dir_word(1'b0, 8'h00, 1'b0, 0, 0);
+        e_cmp_tag[i] = 1'b1;
+        e_cmp_valid[i] = 1'b0;
       end
       2: begin
         e_cmp_tag[i] = 1'b0;
@@ -1325,8 +1499,9 @@ module tb_lookup;
     s = e_set[i];
     w = e_way[i];
     if (e_cmp_tag[i]) begin
-      ref_valid[s][w] = 1'b1;
+      ref_valid[s][w] = e_cmp_valid[i];
       ref_line[s][w]  = e_line[i];
+      flush_pending[s][w] = 1'b0;
     end
     ref_dir[s][w]  = {e_newdir[i][14:2], 2'b00};
     ref_rrpv[s][w] = 4'(1 << e_newdir[i][1:0]);
@@ -1337,7 +1512,7 @@ module tb_lookup;
 
   // entry, memory and destination models, one step per cycle
   int cmp_busy_idx;
-  int sync_wait[32];
+  int sync_wait[ENTRIES];
 
   task automatic step_models();
     int pick;
@@ -1370,7 +1545,7 @@ module tb_lookup;
 
     // dataless grant
     if (ms_gntn_valid && tp_gntn_ready) begin
-      for (int k = 0; k < 32; k++)
+      for (int k = 0; k < ENTRIES; k++)
       if (e_valid[k] && e_gntn_sent[k]) begin
         e_phase[k] = PH_CMP;
         e_granted[k] = 1'b1;
@@ -1388,7 +1563,7 @@ module tb_lookup;
     if (tp_cmp_done_valid) begin
       int i;
       i = int'(tp_cmp_done_idx);
-      if (i >= 32 || !e_valid[i] || e_phase[i] != PH_DONE)
+      if (i >= ENTRIES || !e_valid[i] || e_phase[i] != PH_DONE)
         fail($sformatf("completion done for entry %0d not waiting for it", i));
       else begin
         completion_done(i);
@@ -1397,14 +1572,14 @@ module tb_lookup;
     end
 
     // timers and grants
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (!e_valid[i]) continue;
       if (e_phase[i] == PH_WAIT) begin
         if (e_timer[i] > 0) e_timer[i]--;
         else entry_resolve(i);
       end
     end
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (!(e_valid[i] && e_phase[i] == PH_GRANT)) continue;
       if (e_gdata[i] && e_credit[i]) begin
         e_granted[i] = 1'b1;
@@ -1426,7 +1601,7 @@ module tb_lookup;
       end
     end
     if (!ms_gntn_valid || tp_gntn_ready) begin
-      for (int i = 0; i < 32; i++)
+      for (int i = 0; i < ENTRIES; i++)
       if (e_valid[i] && e_phase[i] == PH_GRANT && !e_gdata[i] && !e_gntn_sent[i]) begin
         if (!e_credit[i]) fail($sformatf("entry %0d has a dataless grant and no credit", i));
         e_gntn_sent[i] = 1'b1;
@@ -1438,10 +1613,10 @@ module tb_lookup;
 
     // completion requests
     if (cmp_busy_idx < 0 && !(ms_cmp_valid && !tp_cmp_ready)) begin
-      pick = rnd(32);
-      for (int k = 0; k < 32; k++) begin
+      pick = rnd(ENTRIES);
+      for (int k = 0; k < ENTRIES; k++) begin
         int i;
-        i = (pick + k) % 32;
+        i = (pick + k) % ENTRIES;
         if (!(e_valid[i] && e_phase[i] == PH_CMP)) continue;
         if (cmp_sync && sync_wait[i] < 40 && tp_cam_set_t2 != SW'(e_set[i])) begin
           sync_wait[i]++;
@@ -1454,7 +1629,7 @@ module tb_lookup;
         ms_cmp_set <= SW'(e_set[i]);
         ms_cmp_way <= 4'(e_way[i]);
         ms_cmp_tag_we <= e_cmp_tag[i];
-        ms_cmp_tag_valid <= 1'b1;
+        ms_cmp_tag_valid <= e_cmp_valid[i];
         ms_cmp_line <= e_line[i];
         ms_cmp_dir <= e_newdir[i];
         break;
@@ -1462,10 +1637,10 @@ module tb_lookup;
     end
 
     // retire, one per cycle
-    pick = rnd(32);
-    for (int k = 0; k < 32; k++) begin
+    pick = rnd(ENTRIES);
+    for (int k = 0; k < ENTRIES; k++) begin
       int i;
-      i = (pick + k) % 32;
+      i = (pick + k) % ENTRIES;
       if (e_valid[i] && e_phase[i] == PH_RETIRE) begin
         if (e_gnt[i] && !e_granted[i]) fail($sformatf("entry %0d retiring before its grant", i));
         e_phase[i] = PH_RETIRING;
@@ -1478,6 +1653,7 @@ module tb_lookup;
 
     // writeback entries
     mm_wb_freed <= wb_kick;
+    mm_wb_freed_idx <= 4'd15;
     wb_kick = 1'b0;
     for (int k = 0; k < 16; k++) begin
       if (!wb_busy[k] || !wb_released[k]) continue;
@@ -1488,6 +1664,7 @@ module tb_lookup;
       if (wb_array[k] && !wb_got_array[k]) continue;
       wb_busy[k] = 1'b0;
       mm_wb_freed <= 1'b1;
+      mm_wb_freed_idx <= 4'(k);
       break;
     end
 
@@ -1609,7 +1786,7 @@ module tb_lookup;
       block_hist[0] = sn_block_src;
       if (sn_block_src != 0) cov_blocked++;
       merge_ok_prev = merge_ok_now;
-      for (int i = 0; i < 32; i++)
+      for (int i = 0; i < ENTRIES; i++)
       merge_ok_now[i] = e_valid[i] && e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
       hold_hist[0] = dt_hold;
 
@@ -1631,10 +1808,32 @@ module tb_lookup;
 
       t4_dataless = tp_gnt_issue_valid_t4 && !(tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3));
       observe_t4();
+      if (flush_on && tp_dir_wen && !tp_cmp_done_valid) flush_drop_check();
+      if (flush_done) begin
+        if (!flush_on || flush_done_seen) fail("flush done without a flush");
+        flush_done_seen  = 1'b1;
+        flush_done_cycle = cycle;
+      end
+      if (ms_cam_hit_t2 && ms_cam_victim_t2 && ms_cam_mergeable_t2) cov_victim_mergeable++;
+      // cycles the walk stays on a set, for the report
+      if (!u_tagpipe.flush_walking || int'(u_tagpipe.flush_walk_set) != flush_set_seen) begin
+        if (cycle - flush_set_since > flush_set_longest && flush_set_seen >= 0) begin
+          flush_set_longest = cycle - flush_set_since;
+          flush_set_longest_at = flush_set_seen;
+        end
+        flush_set_since = cycle;
+        flush_set_seen = u_tagpipe.flush_walking ? int'(u_tagpipe.flush_walk_set) : -1;
+      end
+      if (u_tagpipe.t3_valid && !u_tagpipe.t3_service && u_tagpipe.done_action_t3 == 2'd1) begin
+        if (u_tagpipe.flush_lock_t3) cov_lock_parked++;
+        if (u_tagpipe.flush_wb_claim && u_tagpipe.done_wait_t3 == 2'd3) cov_claim_parked++;
+        if (u_tagpipe.t3_cam_victim && u_tagpipe.t3_cam_mergeable) cov_victim_parked++;
+      end
       observe_gntn(t4_dataless);
       observe_t3();
       step_models();
       drive_lanes();
+      line_t3 = tp_cam_line_t2;
 
       if (generate_on && chance(gen_percent) && open_reqs < 200) random_request();
       dt_hold <= chance(hold_percent);
@@ -1975,6 +2174,158 @@ module tb_lookup;
     end
   endtask
 
+  // flush-all under full traffic, with one set taking most of the misses
+  localparam FLUSH_ROUNDS = 3;
+
+  task automatic run_flush_hot();
+    int start;
+    generate_on = 1'b1;
+    for (int round = 0; round < FLUSH_ROUNDS; round++) begin
+      wait_cycles(3000);
+      @(negedge clk);
+      for (int s = 0; s < SETS; s++)
+        for (int w = 0; w < 16; w++) flush_pending[s][w] = ref_valid[s][w];
+      flush_on = 1'b1;
+      flush_done_seen = 1'b0;
+      flush_start = 1'b1;
+      @(negedge clk);
+      flush_start = 1'b0;
+      start = cycle;
+      while (!flush_done_seen && cycle - start < 150000) wait_cycles(1);
+      if (!flush_done_seen) fail("flush-all did not finish under traffic");
+      for (int s = 0; s < SETS; s++)
+        for (int w = 0; w < 16; w++)
+          if (flush_pending[s][w])
+            fail($sformatf("line %h of set %0d way %0d present at the flush survived it",
+                           ref_line[s][w], s, w));
+      $display("flush %0d under traffic: %0d cycles, longest set %0d cycles (set %0d)", round,
+               flush_done_cycle - start, flush_set_longest, flush_set_longest_at);
+      flush_set_longest = 0;
+    end
+    generate_on = 1'b0;
+    $display("  %0d drops, %0d dirty, %0d through the maintenance entry", flush_drops, flush_wbs,
+             flush_maint);
+    $display("  requests held in the walk's set %0d, held for its writeback entry %0d",
+             cov_lock_parked, cov_claim_parked);
+    if (cov_lock_parked == 0) fail("no request was held in the set of the flush walk");
+    if (cov_claim_parked == 0) fail("no request was held for the walk's writeback entry");
+    if (flush_drops == 0 || flush_maint == 0 || flush_wbs == 0)
+      fail("flush did not drop clean, dirty and L1-held lines");
+  endtask
+
+  // patrol scrub at the minimum interval under full traffic
+  localparam SCRUB_TICKS = 40;
+  localparam SCRUB_QUIET_SET = 7;
+
+  task automatic run_scrub_rate();
+    int ticks;
+    for (int s = 0; s < SETS; s++) warm_line(line_of(s, 900 + s));
+    drain(5000);
+    generate_on = 1'b1;
+    wait_cycles(1000);
+    ticks = 0;
+    repeat (SCRUB_TICKS) begin
+      @(negedge clk);
+      scrub_tick = 1'b1;
+      @(negedge clk);
+      scrub_tick = 1'b0;
+      ticks++;
+      wait_cycles(62);
+      // one set in progress and 15 carried at most
+      if (ticks - 1 - (scrub_last_set < 0 ? -1 : scrub_progress) > 16)
+        fail($sformatf("scrub %0d sets behind after %0d ticks", ticks - 1 - scrub_progress, ticks));
+    end
+    generate_on = 1'b0;
+    drain(20000);
+    wait_cycles(2000);
+    $display("scrub: %0d ticks, %0d reads, last set reached %0d", ticks, scrub_reads,
+             scrub_progress);
+    if (scrub_progress != SCRUB_TICKS - 1)
+      fail($sformatf("%0d ticks scrubbed up to set %0d, expected %0d", SCRUB_TICKS,
+                     scrub_progress, SCRUB_TICKS - 1));
+  endtask
+
+  // a request for the victim line of a miss entry that waits for memory must not merge into it
+  task automatic run_victim_merge();
+    int s;
+    int mark;
+    logic [41:0] victim;
+    s = 10;
+    for (int w = 0; w < 16; w++) warm_line(line_of(s, 1000 + w));
+    drain(5000);
+    fill_min = 150;
+    fill_max = 200;
+    for (int trial = 0; trial < 8; trial++) begin
+      mark = cycle;
+      send_request(trial % 4, YL2_OPC_READ_SHARED, line_of(s, 1100 + trial));
+      while (last_alloc_cycle <= mark && cycle - mark < 500) wait_cycles(1);
+      if (!last_alloc_victim) begin
+        fail("miss into a full set took no victim");
+        continue;
+      end
+      victim = last_alloc_vline;
+      send_request(4 + trial % 4, YL2_OPC_READ_SHARED, victim);
+      if (trial % 2 == 1) send_request(8, YL2_OPC_READ_UNCACHED, victim);
+      wait_cycles(30);
+    end
+    drain(5000);
+    fill_min = 4;
+    fill_max = 40;
+    $display("victim lines met while mergeable: %0d at T2, %0d parked", cov_victim_mergeable,
+             cov_victim_parked);
+    if (cov_victim_mergeable == 0 || cov_victim_parked == 0)
+      fail("no request met the victim line of a mergeable entry");
+  endtask
+
+  // a line moved to another way through the back door is then hit and written in its new way
+  task automatic run_backdoor_move();
+    logic [16*TAG_CODE_W-1:0] tag_row;
+    logic [16*STATE_CODE_W-1:0] state_row;
+    logic [TAG_CODE_W-1:0] tag_word;
+    logic [STATE_CODE_W-1:0] state_word;
+    logic [41:0] l;
+    int s;
+    int from;
+    int to;
+    s = 11;
+    for (int k = 0; k < 4; k++) warm_line(line_of(s, 1200 + k));
+    drain(3000);
+    for (int round = 0; round < 4; round++) begin
+      l = line_of(s, 1200 + round);
+      from = find_way(l);
+      to = -1;
+      for (int w = 15; w >= 0; w--)
+        if (!ref_valid[s][w] && to < 0) to = w;
+      if (from < 0 || to < 0) begin
+        fail("no line or no free way to move");
+        break;
+      end
+      tag_row = u_dir.u_tag_ram.mem[s];
+      state_row = u_dir.u_state_ram.mem[s];
+      tag_word = tag_row[to*TAG_CODE_W+:TAG_CODE_W];
+      tag_row[to*TAG_CODE_W+:TAG_CODE_W] = tag_row[from*TAG_CODE_W+:TAG_CODE_W];
+      tag_row[from*TAG_CODE_W+:TAG_CODE_W] = tag_word;
+      state_word = state_row[to*STATE_CODE_W+:STATE_CODE_W];
+      state_row[to*STATE_CODE_W+:STATE_CODE_W] = state_row[from*STATE_CODE_W+:STATE_CODE_W];
+      state_row[from*STATE_CODE_W+:STATE_CODE_W] = state_word;
+      u_dir.u_tag_ram.mem[s] = tag_row;
+      u_dir.u_state_ram.mem[s] = state_row;
+      ref_valid[s][to] = 1'b1;
+      ref_line[s][to] = l;
+      ref_dir[s][to] = ref_dir[s][from];
+      ref_rrpv[s][to] = ref_rrpv[s][from];
+      ref_valid[s][from] = 1'b0;
+      ref_dir[s][from] = '0;
+      send_request(1 + round, YL2_OPC_READ_SHARED, l);
+      drain(3000);
+      if (find_way(l) != to) fail($sformatf("moved line %h not found in way %0d", l, to));
+      send_request(5, YL2_OPC_READ_UNIQUE, l);
+      drain(3000);
+      send_request(5, YL2_OPC_EVICT_CLEAN, l);
+      drain(3000);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "mix";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2008,7 +2359,7 @@ module tb_lookup;
       last_age_cycle[s] = -100;
       set_arrive[s] = -100;
     end
-    for (int i = 0; i < 32; i++) rr_cycle[i] = -100;
+    for (int i = 0; i < ENTRIES; i++) rr_cycle[i] = -100;
 
     xb_req_valid = 0;
     xb_evict_valid = 0;
@@ -2039,6 +2390,13 @@ module tb_lookup;
     sn_block_src = '0;
     dt_hold = 0;
     mm_wb_freed = 0;
+    mm_wb_freed_idx = '0;
+    flush_start = 1'b0;
+    scrub_tick = 1'b0;
+    flush_on = 1'b0;
+    scrub_last_set = -1;
+    last_alloc_cycle = -1;
+    flush_set_seen = -1;
 
     case (test)
       "mix": begin
@@ -2066,6 +2424,25 @@ module tb_lookup;
         max_entries = 3;
         wb_capacity = 2;
         make_pool(2, 20, 20);
+      end
+      "flush_hot": begin
+        wb_capacity = 4;
+        gen_percent = 90;
+        hold_percent = 10;
+        block_percent = 20;
+        pool.delete();
+        for (int t = 0; t < 48; t++) pool.push_back(line_of(6, 100 + t * 7));
+        for (int s = 0; s < SETS; s++)
+          if (s != 6) for (int t = 0; t < 2; t++) pool.push_back(line_of(s, 300 + t * 5 + s));
+      end
+      "scrub_rate": begin
+        gen_percent = 90;
+        hold_percent = 10;
+        pool.delete();
+        for (int t = 0; t < 30; t++) pool.push_back(line_of(6, 100 + t * 7));
+        for (int s = 0; s < SETS; s++)
+          if (s != 6 && s != SCRUB_QUIET_SET)
+            for (int t = 0; t < 2; t++) pool.push_back(line_of(s, 300 + t * 5 + s));
       end
       default: ;
     endcase
@@ -2095,6 +2472,10 @@ module tb_lookup;
       "credit_block": run_credit_block();
       "wb_park": run_wb_park();
       "tag_error": run_tag_error();
+      "flush_hot": run_flush_hot();
+      "scrub_rate": run_scrub_rate();
+      "victim_merge": run_victim_merge();
+      "backdoor_move": run_backdoor_move();
       default: begin
         generate_on = 1'b1;
         wait_cycles(test == "mix" ? 12000 : 8000);
