@@ -979,7 +979,7 @@ uncorrectable data word is stored poisoned, counted and logged. A scrub never
 changes a line's coherence state.
 
 Every ``SCRUB_INTERVAL`` cycles the bank's count of sets due is increased by
-one. A set that arrives due while another set is being scrubbed is carried,
+one. A set that falls due while another set is being scrubbed is carried,
 up to 15 sets, and a tick that finds 15 sets carried is lost. The bank
 scrubs due sets back to back. It needs one lookup per valid way of the set,
 at least one, and the lookup that reads the last way also ends the set. The
@@ -990,10 +990,11 @@ walk is running.
 A due set is therefore scrubbed within 36 cycles in which the lookup pipeline
 can take a lookup (68 during a flush-all), counted from the cycle in which its
 scrub starts, plus 8 such cycles for every lookup repeated after a corrected
-tag or state error. The programmed rate is kept, with at most 15 sets
-carried, whenever the pipeline can take a lookup in at least 36 of every
-``SCRUB_INTERVAL`` cycles, or 68 during a flush-all. Sets already due when
-``SCRUB_CTRL`` is cleared are still scrubbed.
+tag or state error. Cycles in which a scrub lookup waits for the maintenance
+entry after an uncorrectable state error are not counted. The programmed rate
+is kept, with at most 15 sets carried, whenever the pipeline can take a lookup
+in at least 36 of every ``SCRUB_INTERVAL`` cycles, or 68 during a flush-all.
+Sets already due when ``SCRUB_CTRL`` is cleared are still scrubbed.
 
 The lookup pipeline of a bank can take a lookup in every cycle except those
 in which the data array of the bank holds it because a sub-bank queue is

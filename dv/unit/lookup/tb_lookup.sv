@@ -920,6 +920,8 @@ module tb_lookup;
   int scrub_reads;
   int scrub_last_set;
   int scrub_progress;
+  int scrub_lag_max;
+  int scrub_due_max;
   logic [41:0] line_t3;
   int cov_victim_mergeable;
   int cov_victim_parked;
@@ -1815,6 +1817,7 @@ module tb_lookup;
         flush_done_cycle = cycle;
       end
       if (ms_cam_hit_t2 && ms_cam_victim_t2 && ms_cam_mergeable_t2) cov_victim_mergeable++;
+      if (int'(u_tagpipe.u_svc.scrub_due) > scrub_due_max) scrub_due_max = int'(u_tagpipe.u_svc.scrub_due);
       // cycles the walk stays on a set, for the report
       if (!u_tagpipe.flush_walking || int'(u_tagpipe.flush_walk_set) != flush_set_seen) begin
         if (cycle - flush_set_since > flush_set_longest && flush_set_seen >= 0) begin
@@ -2213,14 +2216,20 @@ module tb_lookup;
       fail("flush did not drop clean, dirty and L1-held lines");
   endtask
 
-  // patrol scrub at the minimum interval under full traffic
+  // Patrol scrub at the minimum interval under full traffic. Every fourth set is full
+  // and the data array holds T0 in three cycles of four, so a full set takes longer
+  // than one interval and the ticks that arrive meanwhile must be carried.
   localparam SCRUB_TICKS = 40;
   localparam SCRUB_QUIET_SET = 7;
 
   task automatic run_scrub_rate();
     int ticks;
-    for (int s = 0; s < SETS; s++) warm_line(line_of(s, 900 + s));
+    int lag;
+    for (int s = 0; s < SETS; s++)
+      if (s % 4 == 0) for (int t = 0; t < 16; t++) warm_line(line_of(s, 900 + t * 64 + s));
+      else warm_line(line_of(s, 900 + s));
     drain(5000);
+    hold_percent = 75;
     generate_on = 1'b1;
     wait_cycles(1000);
     ticks = 0;
@@ -2232,14 +2241,17 @@ module tb_lookup;
       ticks++;
       wait_cycles(62);
       // one set in progress and 15 carried at most
-      if (ticks - 1 - (scrub_last_set < 0 ? -1 : scrub_progress) > 16)
-        fail($sformatf("scrub %0d sets behind after %0d ticks", ticks - 1 - scrub_progress, ticks));
+      lag = ticks - 1 - (scrub_last_set < 0 ? -1 : scrub_progress);
+      if (lag > scrub_lag_max) scrub_lag_max = lag;
+      if (lag > 16) fail($sformatf("scrub %0d sets behind after %0d ticks", lag, ticks));
     end
     generate_on = 1'b0;
+    hold_percent = 0;
     drain(20000);
     wait_cycles(2000);
-    $display("scrub: %0d ticks, %0d reads, last set reached %0d", ticks, scrub_reads,
-             scrub_progress);
+    $display("scrub: %0d ticks, %0d reads, last set reached %0d, %0d sets behind, %0d carried",
+             ticks, scrub_reads, scrub_progress, scrub_lag_max, scrub_due_max);
+    if (scrub_due_max < 1) fail("no tick arrived while a set was being scrubbed");
     if (scrub_progress != SCRUB_TICKS - 1)
       fail($sformatf("%0d ticks scrubbed up to set %0d, expected %0d", SCRUB_TICKS,
                      scrub_progress, SCRUB_TICKS - 1));
@@ -2437,11 +2449,10 @@ module tb_lookup;
       end
       "scrub_rate": begin
         gen_percent = 90;
-        hold_percent = 10;
         pool.delete();
-        for (int t = 0; t < 30; t++) pool.push_back(line_of(6, 100 + t * 7));
         for (int s = 0; s < SETS; s++)
-          if (s != 6 && s != SCRUB_QUIET_SET)
+          if (s % 4 == 0) for (int t = 0; t < 16; t++) pool.push_back(line_of(s, 900 + t * 64 + s));
+          else if (s != SCRUB_QUIET_SET)
             for (int t = 0; t < 2; t++) pool.push_back(line_of(s, 300 + t * 5 + s));
       end
       default: ;
