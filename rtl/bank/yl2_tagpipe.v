@@ -295,6 +295,7 @@ module yl2_tagpipe #(
   wire [ 63:0] payload_mask_t4;
   wire [  1:0] payload_poison_t4;
   wire         svc_set_left_valid;
+  wire         flush_wb_release;
   wire [SW-1:0] svc_set_left;
 
   yl2_tagpipe_inq #(
@@ -335,7 +336,7 @@ module yl2_tagpipe #(
       .ms_retire_valid     (ms_retire_valid),
       .ms_retire_idx       (ms_retire_idx),
       .ms_retire_set       (ms_retire_set),
-      .mm_wb_freed         (mm_wb_freed),
+      .mm_wb_freed         (mm_wb_freed || flush_wb_release),
       .svc_set_left_valid  (svc_set_left_valid),
       .svc_set_left        (svc_set_left),
       .payload_data_t4     (payload_data_t4),
@@ -833,6 +834,7 @@ module yl2_tagpipe #(
       .mm_wb_freed_idx    (mm_wb_freed_idx),
       .flush_lock_t3      (flush_lock_t3),
       .flush_wb_claim     (flush_wb_claim),
+      .flush_wb_release   (flush_wb_release),
       .svc_set_left_valid (svc_set_left_valid),
       .svc_set_left       (svc_set_left),
       .flush_walking      (flush_walking),

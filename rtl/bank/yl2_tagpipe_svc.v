@@ -83,6 +83,7 @@ module yl2_tagpipe_svc #(
     // hold on requests while the flush walk is on a set
     output                        flush_lock_t3,
     output reg                    flush_wb_claim,
+    output reg                    flush_wb_release,
     output reg                    svc_set_left_valid,
     output reg [$clog2(SETS)-1:0] svc_set_left,
 
@@ -428,6 +429,10 @@ module yl2_tagpipe_svc #(
   assign walk_outcome_t3 = outcome_flush || outcome_scrub;
   assign walk_progress_t3 = svc_applied_t3 && (set_end || way_done != 16'd0);
 
+  // the next freed writeback entry goes to a walk parked on one
+  wire claim_next = (!flush_walking || flush_leaves) ? 1'b0 :
+      (outcome_flush && svc_applied_t3) ? (parked && (done_wait_t3 == WAIT_WB)) : flush_wb_claim;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_mnt_done         <= 1'b0;
@@ -463,6 +468,7 @@ module yl2_tagpipe_svc #(
       scrub_due           <= 4'd0;
       wb_busy             <= 16'd0;
       flush_wb_claim      <= 1'b0;
+      flush_wb_release    <= 1'b0;
       svc_set_left_valid  <= 1'b0;
       svc_set_left        <= {SW{1'b0}};
     end else begin
@@ -474,12 +480,10 @@ module yl2_tagpipe_svc #(
       svc_set_left_valid <= flush_leaves;
       svc_set_left       <= flush_set;
 
-      // the next freed writeback entry goes to a walk parked on one
-      if (!flush_walking || flush_leaves) begin
-        flush_wb_claim <= 1'b0;
-      end else if (outcome_flush && svc_applied_t3) begin
-        flush_wb_claim <= parked && (done_wait_t3 == WAIT_WB);
-      end
+      // Requests held for the claim park on the writeback wake event. A claim
+      // can end without the walk taking an entry, so its end wakes them too.
+      flush_wb_claim     <= claim_next;
+      flush_wb_release   <= flush_wb_claim && !claim_next;
 
       // maintenance
       if (cs_mnt_valid && bk_mnt_ready) begin
