@@ -172,10 +172,11 @@ Targets and features not yet met:
   now name the fabric unit testbench, run in `make mutants` and are killed
   there. m39's line had moved into `yl2_iop_table` and is back in
   `yl2_iop_wr`, where `s_axi_awready` is driven again. Open survivors are
-  listed in `dv/mutants/open.txt` (m02, m06, m16, m36, m37). The rows moved from the deleted
+  listed in `dv/mutants/open.txt` (m06, m16, m36, m37). The rows moved from the deleted
   smoke bench to the miss bench are all killed there. eqy found m06 not equivalent;
-  for m16 it proved every partition it reached and timed out on one; for m02
-  it did not finish.
+  for m16 it proved every partition it reached and timed out on one. m02 is
+  killed by the lookup bench, whose miss entry model now reports a victim
+  line's entry as mergeable, as the entry interface defines it.
 - `.ci/run` misses both of its aims after the second attempt to shorten it:
   19 minutes 28 seconds at best on eight cores against ten, and 59 minutes 18
   seconds on two cores against 45, with about 7,900 CPU-seconds in all. The four top-level builds take
@@ -187,14 +188,6 @@ Targets and features not yet met:
 
 Weaknesses found and not yet fixed:
 
-- A flush walk gets a lookup only when the pipeline has a free slot, or once in
-  16 cycles under full traffic, so under heavy traffic a walk can take over
-  130,000 cycles per bank. It also waits on a way held by a miss entry, which
-  steady allocation in that set could hold back.
-- Scrubbing one set takes up to 17 lookups, each guaranteed only once in 16
-  cycles under full traffic, which is longer than the 64-cycle minimum
-  interval. Ticks that arrive during a set's scrub are dropped, so the
-  programmed rate is not kept under full traffic.
 - The completion write bound of 25 cycles and the retirement bound are hand
   counts, asserted in simulation but not proved. A fill can wait for a fill
   buffer credit, so the retirement bound excludes that wait.
@@ -206,8 +199,6 @@ Weaknesses found and not yet fixed:
   one ID leave a one-cycle gap on R, and a read starts on R only once both
   beats of its first line are in. The read side's wait for the next run's
   slot link is never reached by any test.
-- The checker of live state words keeps its own copy of the tag valid bits,
-  which does not follow tag bits flipped through the test back door.
 - No test shows a prefetch being withdrawn for a demand request at the core
   port; the crossbar checker allows it only for prefetches.
 - In `pref_throttle` the throttle is checked through the prefetch issued and
