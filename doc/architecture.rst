@@ -394,7 +394,10 @@ wakes those requests like a retirement in the set. While the walk is parked
 on a writeback entry (``flush_wb_claim``), a request lookup that needs one
 parks on the writeback wake event, so the next freed entry is taken by the
 walk. The claim ends with the walk's next lookup outcome that is not a park
-on a writeback entry, or when the walk leaves the set.
+on a writeback entry, or when the walk leaves the set. Its end
+(``flush_wb_release``) wakes the requests parked on the writeback event like
+a freed entry, because the walk may end the claim without taking an entry and
+no further entry may be freed.
 
 Flush and scrub both want T0 for long stretches. When both want it, the one
 that did not take the last service lookup goes first, so each gets at least
