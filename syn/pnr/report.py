@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Usage: syn/pnr/report.py RUN_FOLDER...
-
-Prints the layout figures of each unit run folder made by syn/pnr/run.sh and
-exits with 1 when a unit is unfinished, a report or line is missing or not
-understood, a net is unrouted, a DRC violation is left or a slack is negative.
-"""
+"""Usage: syn/pnr/report.py RUN_FOLDER..."""
 import glob
 import json
 import os
