@@ -152,7 +152,16 @@ Targets and features not yet met:
   core's request channel now enters through a two-entry buffer in `yl2_top`,
   so `core_req_ready` comes from a flop, but no synthesis run has timed it
   yet. The snoop response channel's ready still depends on other cores'
-  valids through the crossbar and met timing. `make pnr` does not exist.
+  valids through the crossbar and met timing.
+- `make pnr` lays out a bank at 128 sets unit by unit (`syn/README.rst`).
+  Of the seven units, `yl2_repl` and `yl2_snoop` were routed with every net
+  routed and no DRC violation, but both fail setup at the slow corner on
+  input-to-output paths (-438 ps from `tp_rp_class_mask` to `rp_victim_way`,
+  and -44.7 ps from `ms_fill_beat` to `sn_block_src`). `yl2_dir` (27,418
+  cells) and `yl2_mem` (31,306 cells) were synthesized but not laid out.
+  `yl2_data` (134,169 cells) and `yl2_tagpipe` (71,817 cells) are too large
+  to route on these machines and must be split. Synthesis of `yl2_mshr` did
+  not finish within 2 hours, stopped in Yosys `fsm_extract`.
 - `make synth` takes about three hours: Yosys 2.5 hours (slang makes one
   module per instance, so each bank is mapped four times), OpenROAD buffering
   36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB.
