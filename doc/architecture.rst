@@ -392,58 +392,35 @@ Miss entries
 ------------
 
 Each bank has 32 entries for misses and hit transactions and one maintenance
-entry. No two entries hold one line, counting victim lines and the lines of
-completions still waiting in the write queue. Memory reads use the entry index
-as the AXI ID. A miss without a back-invalidation loads its read into the
-request register from the allocation itself, and ``yl2_mem`` passes a read
-through its empty read queue, so the AR handshake can come two cycles after
-T3. Fill beats are written to the data array (for allocating misses) and
-forwarded to the grant lane in the same cycle when the entry holds a grant
-credit. An allocating miss tries to take the credit when its first fill beat
-arrives. Without one, the grant is read from the array once a credit is free.
+entry. No two entries hold one line, counting victim lines. Memory reads use
+the entry index as the AXI ID. A miss without a back-invalidation loads its
+read into the request register from the allocation itself, and ``yl2_mem``
+passes a read through its empty read queue, so the AR handshake can come two
+cycles after T3. Fill beats are written to the data array (for
+allocating misses) and forwarded to the grant lane in the same cycle when the
+entry holds a grant credit. An allocating miss tries to take the credit when
+its first fill beat arrives. Without one, the grant is read from the array
+once a credit is free. An entry retires when its grant has been issued and its
+completion write has reached the array, and it then wakes the requests parked
+on it.
 
-An entry is released, and can be allocated again, in the cycle in which its
-completion enters the write queue, provided its grant has been issued and its
-snoops, memory read and writeback release are done. An entry that is not yet
-finished at that point is released once it is, after its completion write has
-reached the array. The line of a released entry stays protected until its
-completion write is in the array. The mshr keeps a completion shadow of four
-places that mirrors the write queue, with the line, victim line, set and way of
-every queued completion. The CAM and ``ms_set_ways_t2`` answer from the shadow
-as from an entry, with the entry index and never mergeable, so a request to the
-line parks on that index. When the queue writes a completion to the array, its
-shadow place is dropped and ``ms_retire_valid`` pulses with the entry index and
-set, which wakes the requests parked on the entry or its set. The index may by
-then belong to a new miss, and a request parked on the new miss is replayed
-once without cause. An entry that was not released early pulses
-``ms_retire_valid`` in the cycle in which it is released.
+The completion of an allocating miss is chosen in the cycle in which its last
+fill beat goes to ``yl2_data`` and is offered to the write queue in the next,
+because the completion word does not depend on the data. In an unloaded bank
+the completion write is in the array four cycles after the last R beat, and
+the entry retires in the cycle after that.
 
-The completion of an allocating miss is loaded into the completion register in
-the cycle in which its last fill beat leaves ``yl2_mem``, because the completion
-word does not depend on the data. In the next cycle the beat goes to
-``yl2_data``, the completion is offered to the write queue and the entry is
-released. A completion is not chosen in a cycle in which a read adopts the
-entry, so that it carries the adopted requester. A read that looks up the line
-after the last beat has left ``yl2_mem`` no longer merges and parks instead.
-
-Retirement bound: an allocating miss whose grant goes out with its fill is
-released two cycles after the last R beat of its fill when the beat passes
-straight through ``yl2_mem``. The bound excludes the cycles in which the beat
-waits in the fill store for a fill buffer credit, and those in which the
-completion register is held by a full write queue or by another entry's
-completion. Its line leaves the CAM when the completion write is in the array,
-at most 25 cycles after entering the queue. Any other entry is released within
-24 cycles of the last beat of its fill or of its last snoop response, not
-counting the cycles in which it waits for a grant credit, the data array, the
-dataless grant lane, the write queue or its completion in the queue. The
-mshr checker asserts the two-cycle release and the 25-cycle queue wait, and the
-miss entry testbench checks the 24 cycles.
+Retirement bound: once the memory has returned the last beat of a fill, an
+entry retires within 24 cycles, not counting the cycles in which it waits for
+a fill buffer credit, a grant credit, the data array or the dataless grant
+lane, space in the completion write queue, or its completion in the queue.
+The queue wait is at most 25 cycles and is asserted by the mshr checker, and
+the 24 cycles are checked by the miss entry testbench.
 
 The maintenance entry is allocated with ``tp_alloc_gnt_state_t3`` S for a
 clean, which keeps the tag and applies the snoop responses to the directory
 word it was given, or I for every other use, whose completion invalidates the
-way. It is never released early, so ``bk_mnt_done`` still follows its
-completion write.
+way.
 
 A line whose state is uncorrectable while its tag is intact takes the
 maintenance entry at the lookup that finds it. Every core is sent
@@ -1007,9 +984,8 @@ Tagpipe and mshr
    * - ``ms_cam_hit_t2``, ``ms_cam_idx_t2``
      - ms to tp
      - 1, 6
-     - an active entry, or the queued completion of a released entry, holds
-       the line (new line or victim line); combinational over registered
-       entries, which include every allocation up to the previous cycle
+     - an active entry holds the line (new line or victim line); combinational
+       over registered entries, which include every allocation up to the previous cycle
    * - ``ms_cam_victim_t2``
      - ms to tp
      - 1
@@ -1027,8 +1003,7 @@ Tagpipe and mshr
    * - ``ms_set_ways_t2``
      - ms to tp
      - 16
-     - ways of ``tp_cam_set_t2`` reserved by active entries and by the queued
-       completions of released entries
+     - ways of ``tp_cam_set_t2`` reserved by active entries
    * - ``ms_free_count``
      - ms to tp
      - 6
@@ -1096,15 +1071,11 @@ Tagpipe and mshr
    * - ``ms_retire_valid``, ``ms_retire_idx``, ``ms_retire_set``
      - ms to tp
      - 1, 6, SW
-     - the line of an entry leaves the CAM from the next cycle (pulse, wake
-       event): the completion of a released entry is in the array, or an
-       entry that was not released with its completion retires. The index
-       may already belong to a new miss
+     - an entry retired (pulse); the CAM no longer shows it from the next cycle
    * - ``ms_cmp_valid``, ``tp_cmp_ready``
      - handshake
      - 1, 1
-     - completion write into the write queue; the entry is released in the
-       same cycle when nothing else is left
+     - completion write into the write queue
    * - ``ms_cmp_idx``, ``ms_cmp_set``, ``ms_cmp_way``
      - ms to tp
      - 6, SW, 4
@@ -1355,9 +1326,9 @@ the victims are dirty, so it writes back about 0.21 lines per cycle. In the
 streaming test every fill also brings an L1 eviction, because the L1 models
 hold 48 lines. The table gives the demand of every shared resource of a bank
 at that rate and its capacity. The measured column was taken in
-``perf_stream`` with the 16-entry writeback buffer and retirement after the
-completion write, at 0.27 fills per cycle (54% R busy, 8,000 cycles, bank 0 to
-bank 3), and is given per fill where the demand scales with the fills.
+``perf_stream`` (8,000 cycles, bank 0 to bank 3) at 0.27 fills per cycle (54%
+R busy) with a 16-entry writeback buffer, and for the writeback rows at 0.28
+fills per cycle (56% R busy) with 32 line entries and 16 write slots.
 
 .. list-table::
    :header-rows: 1
@@ -1399,19 +1370,22 @@ bank 3), and is given per fill where the demand scales with the fills.
      - 1 per cycle each
      -
    * - miss entries
-     - allocation to release 67 cycles (AR 2, first R 62, second beat 1,
-       release 2), 28.5 in use on average
+     - allocation to retirement 71 cycles (AR 2, first R 62, second beat 1,
+       retirement 6 after the completion write), 30 in use on average, which
+       leaves no margin
      - 32
      - 19.0 to 19.2 on average, 32 peak, 71 cycles to retirement
    * - writeback line entries
      - reservation to B about 70 cycles, 15 in use on average
      - 32
-     - 9.8 on average, 16 peak, about 1,550 misses per bank parked for one
+     - 17.9 to 18.6 on average, 32 peak, of which 7.4 to 8.0 hold complete
+       data and wait to be issued, and 1,010 to 1,220 misses per bank parked
+       for one
    * - AXI write slots
      - AW to B about 62 cycles, 13 in use on average. A line that finds no
        slot waits in its line entry, so the miss does not park
      - 16
-     -
+     - 9.5 to 9.7 on average, 16 peak
    * - fill line buffers of ``yl2_data``
      - about three cycles per line, 1.3 in use on average
      - 4
@@ -1421,7 +1395,7 @@ bank 3), and is given per fill where the demand scales with the fills.
        a bank without a free slot holds its lane for every bank. Parks must be
        rare, so that a lane is held in under 2% of core cycles
      - 4 request slots per source and bank
-     - a core lane held in 5.5% to 24.9% of core cycles
+     - a core lane held in 4.7% to 27.0% of core cycles
 
 The bank performance monitor (``yl2_bank_perf``) prints each of these figures
 at the end of ``perf_stream``.

@@ -28,7 +28,7 @@ type
   Status: enum {IDLE, QUEUED, IN_PIPE, PARKED, READY};
   WakeEvent: enum {WAKE_ENTRY, WAKE_ANY, WAKE_SET, WAKE_WB};
   EntryKind: enum {ALLOCATING, NONALLOCATING, TRANSACTION};
-  EntryPhase: enum {WAITING, DONE};
+  EntryPhase: enum {WAITING, DONE, QUEUED_WRITE};
   Action: enum {ACT_NONE, ACT_HIT, ACT_AGE};
 
   WayState: record
@@ -71,14 +71,8 @@ type
     merged: MergeCount;
   end;
 
-  -- the entry is released when its completion is queued, and the queue holds its lines
   Completion: record
     entry: EntryIndex;
-    kind: EntryKind;
-    line: LineId;
-    victim: boolean;
-    victim_line: LineId;
-    base_version: Version;
     set: SetIndex;
     way: WayIndex;
     state: WayState;
@@ -131,17 +125,6 @@ end;
 function reserves_way(e: Entry; s: SetIndex; w: WayIndex): boolean;
 begin
   return e.valid & e.kind != NONALLOCATING & set_of(e.line) = s & e.way = w;
-end;
-
-function queued_holds_line(c: Completion; l: LineId): boolean;
-begin
-  if c.line = l then
-    return true;
-  endif;
-  if c.victim then
-    return c.victim_line = l;
-  endif;
-  return false;
 end;
 
 procedure clear_lookup(var x: Lookup);
@@ -402,7 +385,6 @@ end;
 -- T2 view of the lookup that moves into T3
 
 procedure look_up_t2(var x: Lookup; start: array[EntryIndex] of Entry;
-                     start_queue: array[QueueIndex] of Completion; start_count: QueueCount;
                      older_entry_valid: boolean; older_entry: EntryIndex;
                      retired: array[EntryIndex] of boolean;
                      set_retired: array[SetIndex] of boolean; wb_freed: boolean);
@@ -424,19 +406,8 @@ begin
                          & start[e].phase = WAITING & start[e].merged < MERGE_MAX;
     endif;
   endfor;
-  for q: QueueIndex do
-    if q < start_count then
-      if queued_holds_line(start_queue[q], x.line) then
-        x.cam_hit := true;
-        x.cam_entry := start_queue[q].entry;
-        x.cam_mergeable := false;
-      endif;
-    endif;
-  endfor;
   for w: WayIndex do
-    x.reserved[w] := exists e: EntryIndex do reserves_way(start[e], s, w) endexists
-                     | exists q: QueueIndex do q < start_count & start_queue[q].set = s
-                                               & start_queue[q].way = w endexists;
+    x.reserved[w] := exists e: EntryIndex do reserves_way(start[e], s, w) endexists;
   endfor;
 
   -- compare with the lookup in T3, which allocates this cycle
@@ -458,10 +429,7 @@ end;
 procedure clock(pick_valid: boolean; pick: Requester);
 var
   start: array[EntryIndex] of Entry;
-  start_queue: array[QueueIndex] of Completion;
-  start_count: QueueCount;
   retired: array[EntryIndex] of boolean;
-  freed: array[EntryIndex] of boolean;
   set_retired: array[SetIndex] of boolean;
   wb_freed: boolean;
   t4_writes: boolean;
@@ -477,17 +445,11 @@ var
   parked_before: array[Requester] of boolean;
 begin
   start := entries;
-  start_queue := queue;
-  start_count := queue_count;
   for r: Requester do
     parked_before[r] := request[r].status = PARKED;
   endfor;
   for e: EntryIndex do
     retired[e] := false;
-    freed[e] := false;
-  endfor;
-  for i: SetIndex do
-    set_retired[i] := false;
   endfor;
   wb_freed := false;
   enqueue_ready := queue_count < QUEUE_SLOTS;
@@ -536,19 +498,19 @@ begin
   if !t4_writes & queue_count > 0 then
     head := queue[0];
     s := head.set;
-    switch head.kind
+    switch entries[head.entry].kind
     case ALLOCATING:
-      if head.victim then
+      if entries[head.entry].victim then
         assert array_rows[s][head.way].valid
-               & array_rows[s][head.way].line = head.victim_line
+               & array_rows[s][head.way].line = entries[head.entry].victim_line
                "completion overwrites a line that is not its victim";
       else
         assert !array_rows[s][head.way].valid "completion overwrites a valid line";
       endif;
     case TRANSACTION:
       assert array_rows[s][head.way].valid
-             & array_rows[s][head.way].line = head.line
-             & array_rows[s][head.way].version = head.base_version
+             & array_rows[s][head.way].line = entries[head.entry].line
+             & array_rows[s][head.way].version = entries[head.entry].base_version
              "directory update lost before the completion";
     else
       error "completion from an entry without a way";
@@ -561,9 +523,7 @@ begin
     endfor;
     undefine queue[QUEUE_SLOTS - 1];
     queue_count := queue_count - 1;
-    -- the wake of the released entry, whose index may already be taken again
     retired[head.entry] := true;
-    set_retired[s] := true;
   endif;
 
   -- entries
@@ -572,21 +532,11 @@ begin
       switch entries[e].kind
       case NONALLOCATING:
         retired[e] := true;
-        freed[e] := true;
       case ALLOCATING, TRANSACTION:
         if enqueue_ready then
           enqueue_ready := false;
           s := set_of(entries[e].line);
           queue[queue_count].entry := e;
-          queue[queue_count].kind := entries[e].kind;
-          queue[queue_count].line := entries[e].line;
-          queue[queue_count].victim := entries[e].victim;
-          if entries[e].victim then
-            queue[queue_count].victim_line := entries[e].victim_line;
-          endif;
-          if entries[e].kind = TRANSACTION then
-            queue[queue_count].base_version := entries[e].base_version;
-          endif;
           queue[queue_count].set := s;
           queue[queue_count].way := entries[e].way;
           queue[queue_count].state.valid := true;
@@ -601,7 +551,7 @@ begin
             queue[queue_count].state.version := (entries[e].base_version + 1) % VERSION_COUNT;
           endif;
           queue_count := queue_count + 1;
-          freed[e] := true;
+          entries[e].phase := QUEUED_WRITE;
         endif;
       else
         error "bad entry kind";
@@ -615,9 +565,17 @@ begin
     wb_freed := true;
   endif;
 
-  -- release: the entry is free from the next cycle, its queued completion holds its lines
+  -- retire: the CAM stops showing the entry from the next cycle
+  for i: SetIndex do
+    set_retired[i] := false;
+  endfor;
   for e: EntryIndex do
-    if freed[e] then
+    if retired[e] & entries[e].kind != NONALLOCATING then
+      set_retired[set_of(entries[e].line)] := true;
+    endif;
+  endfor;
+  for e: EntryIndex do
+    if retired[e] then
       undefine entries[e];
       entries[e].valid := false;
     endif;
@@ -684,8 +642,7 @@ begin
   clear_lookup(t3);
   if t2.valid then
     t3 := t2;
-    look_up_t2(t3, start, start_queue, start_count, older_entry_valid, older_entry, retired,
-               set_retired, wb_freed);
+    look_up_t2(t3, start, older_entry_valid, older_entry, retired, set_retired, wb_freed);
   endif;
   t2 := t1;
   clear_lookup(t1);
@@ -825,27 +782,13 @@ invariant "no two entries reserve one way"
     -> entries[e].way != entries[f].way
   endforall endforall;
 
-invariant "a queued completion holds no line of an entry"
-  forall q: QueueIndex do forall e: EntryIndex do
-    (q < queue_count & entries[e].valid) ->
-      (!holds_line(entries[e], queue[q].line)
-       & (queue[q].victim -> !holds_line(entries[e], queue[q].victim_line))
-       & !(entries[e].kind != NONALLOCATING & set_of(entries[e].line) = queue[q].set
-           & entries[e].way = queue[q].way))
-  endforall endforall;
-
 invariant "a parked request waits for an event that can still happen"
   forall r: Requester do
     request[r].status = PARKED ->
-      (request[r].wake = WAKE_ENTRY -> (entries[request[r].wake_entry].valid
-         | exists q: QueueIndex do q < queue_count & queue[q].entry = request[r].wake_entry
-           endexists))
-      & (request[r].wake = WAKE_ANY -> (exists e: EntryIndex do entries[e].valid endexists
-         | queue_count > 0))
-      & (request[r].wake = WAKE_SET -> (exists e: EntryIndex do
+      (request[r].wake = WAKE_ENTRY -> entries[request[r].wake_entry].valid)
+      & (request[r].wake = WAKE_ANY -> exists e: EntryIndex do entries[e].valid endexists)
+      & (request[r].wake = WAKE_SET -> exists e: EntryIndex do
            entries[e].valid & entries[e].kind != NONALLOCATING
-           & set_of(entries[e].line) = request[r].wake_set endexists
-         | exists q: QueueIndex do q < queue_count & queue[q].set = request[r].wake_set
-           endexists))
+           & set_of(entries[e].line) = request[r].wake_set endexists)
       & (request[r].wake = WAKE_WB -> wb_busy)
   endforall;

@@ -6,7 +6,6 @@ rtl/bank/yl2_tagpipe_inq.v
 rtl/bank/yl2_tagpipe_dec.v
 rtl/bank/yl2_tagpipe_svc.v
 rtl/bank/yl2_tagpipe.v
-rtl/bank/yl2_mshr_shadow.v
 rtl/bank/yl2_mshr.v
 rtl/bank/yl2_snoop.v
 rtl/bank/yl2_data_sub.v

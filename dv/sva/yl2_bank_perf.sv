@@ -32,6 +32,10 @@ module yl2_bank_perf #(
     input logic [5:0] retire_idx,
     input logic [WB_ENTRIES-1:0] wb_valid,
     input logic [WR_SLOTS-1:0] slot_valid,
+    input logic [WB_ENTRIES-1:0] wb_complete,
+    input logic [WB_ENTRIES-1:0] wb_cleared,
+    input logic [WB_ENTRIES-1:0] wb_ready,
+    input logic [WB_ENTRIES-1:0] wb_issued,
     input logic t3_done_valid,
     input logic t3_alloc_valid,
     input logic t3_merge_valid,
@@ -99,6 +103,9 @@ module yl2_bank_perf #(
   int wb_peak;
   longint unsigned slot_sum;
   int slot_peak;
+  longint unsigned wb_data_sum;
+  longint unsigned wb_release_sum;
+  longint unsigned wb_ready_sum;
   logic [ENTRIES-1:0] active_q;
   longint unsigned entry_sum;
   int entry_peak;
@@ -139,6 +146,9 @@ module yl2_bank_perf #(
     wb_peak = 0;
     slot_sum = 0;
     slot_peak = 0;
+    wb_data_sum = 0;
+    wb_release_sum = 0;
+    wb_ready_sum = 0;
     entry_sum = 0;
     entry_peak = 0;
     lookups = 0;
@@ -183,6 +193,8 @@ module yl2_bank_perf #(
              mean(PH_R_RETIRE), mean(PH_ALLOC_RETIRE), phase_count[PH_R_RETIRE]);
     $display("PERF bank %0d writeback line entries in use: %0.2f average, %0d peak; AXI write slots in use: %0.2f average, %0d peak; %0d reads adopted by prefetch entries, %0d merged",
              BANK, wb_average(), wb_peak, per_cycle(slot_sum), slot_peak, adoptions, merges);
+    $display("PERF bank %0d writeback line entries before their write: %0.2f waiting for data, %0.2f for a release, %0.2f for a slot or the AW queue (average)",
+             BANK, per_cycle(wb_data_sum), per_cycle(wb_release_sum), per_cycle(wb_ready_sum));
     $display("PERF bank %0d misses parked for no entry %0d, no writeback entry %0d, set conflict %0d; cycles T0 idle for a grant credit %0d, for a snoop block %0d, write queue full %0d",
              BANK, block_cycles[BL_ENTRY], block_cycles[BL_WB], block_cycles[BL_SET],
              block_cycles[BL_CREDIT], block_cycles[BL_SNOOP], block_cycles[BL_WQ]);
@@ -274,6 +286,9 @@ module yl2_bank_perf #(
       wb_sum += longint'($countones(wb_valid));
       if (int'($countones(wb_valid)) > wb_peak) wb_peak = int'($countones(wb_valid));
       slot_sum += longint'($countones(slot_valid));
+      wb_data_sum += longint'($countones(wb_valid & ~wb_issued & ~wb_complete));
+      wb_release_sum += longint'($countones(wb_valid & ~wb_issued & wb_complete & ~wb_cleared));
+      wb_ready_sum += longint'($countones(wb_ready));
       if (int'($countones(slot_valid)) > slot_peak) slot_peak = int'($countones(slot_valid));
 
       // miss entries in use
@@ -338,6 +353,10 @@ bind yl2_bank yl2_bank_perf #(
     .retire_idx(ms_retire_idx),
     .wb_valid(u_mem.wb_valid),
     .slot_valid(u_mem.slot_valid),
+    .wb_complete(u_mem.data_complete),
+    .wb_cleared(u_mem.cleared),
+    .wb_ready(u_mem.write_ready),
+    .wb_issued(u_mem.wb_issued),
     .t3_done_valid(u_tagpipe.done_valid_t3),
     .t3_alloc_valid(tp_alloc_valid_t3),
     .t3_merge_valid(tp_merge_valid_t3),

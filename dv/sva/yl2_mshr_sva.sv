@@ -67,27 +67,7 @@ module yl2_mshr_sva #(
     input logic sn_snp_ready,
     input logic [5:0] ms_snp_idx,
     input logic [41:0] ms_snp_line,
-    input logic [7:0] ms_snp_targets,
-    input logic [32:0] fill_arriving,
-    input logic [32:0] adopting,
-    input logic [32:0] gnt_done_q,
-    input logic [32:0] snp_need_q,
-    input logic [32:0] rls_need_q,
-    input logic cmp_valid_q,
-    input logic [5:0] cmp_idx_q,
-    input logic cmp_load,
-    input logic [5:0] cmp_gidx,
-    input logic cmp_push,
-    input logic early_release,
-    input logic sh_pulse,
-    input logic [3:0] sh_valid,
-    input logic [3:0] sh_live,
-    input logic [3:0] sh_vcam,
-    input logic [5:0] sh_idx[0:3],
-    input logic [41:0] sh_line[0:3],
-    input logic [41:0] sh_vline[0:3],
-    input logic [1:0] sh_head,
-    input logic [1:0] sh_tail
+    input logic [7:0] ms_snp_targets
 );
 
   localparam int N = 33;
@@ -104,11 +84,7 @@ module yl2_mshr_sva #(
   alloc_index_range :
   assert property (tp_alloc_valid_t3 |-> ms_alloc_idx <= 6'd32);
   retire_active_entry :
-  assert property (ms_retire_valid && !sh_pulse |-> act_q[ms_retire_idx]);
-  retire_released_entry :
-  assert property (sh_pulse |-> ms_retire_valid && ms_retire_idx == sh_idx[sh_head]);
-  release_maint_never :
-  assert property (early_release |-> cmp_idx_q != 6'd32);
+  assert property (ms_retire_valid |-> act_q[ms_retire_idx]);
   free_count_matches :
   assert property (int'(ms_free_count) == 32 - $countones(act_q[31:0]));
   busy_matches :
@@ -175,66 +151,8 @@ module yl2_mshr_sva #(
   snoop_done_for_waiting_entry :
   assert property (sn_done_valid |-> act_q[sn_done_idx] && snp_wait_q[sn_done_idx]);
   completion_done_once :
-  assert property (tp_cmp_done_valid && !sh_live[sh_head] |-> act_q[tp_cmp_done_idx] &&
-                   cmp_sent_q[tp_cmp_done_idx] && !cmp_done_q[tp_cmp_done_idx]);
-
-  // the completion shadow follows the write queue
-  shadow_pop_in_order :
-  assert property (tp_cmp_done_valid |-> sh_valid[sh_head] && sh_idx[sh_head] == tp_cmp_done_idx);
-  shadow_push_has_room :
-  assert property (cmp_push |-> !sh_valid[sh_tail]);
-  shadow_live_is_valid :
-  assert property ((sh_live & ~sh_valid) == 4'd0);
-
-  // no line is held twice, counting the lines of released entries still in the queue
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < 4; p++) begin
-        if (sh_live[p]) begin
-          for (int i = 0; i < N; i++) begin
-            if (act_q[i]) begin
-              shadow_line_not_held : assert (sh_line[p] != ent_line[i]);
-              if (vcam_q[i]) shadow_line_not_victim : assert (sh_line[p] != ent_vline[i]);
-              if (sh_vcam[p]) shadow_victim_not_held : assert (sh_vline[p] != ent_line[i]);
-            end
-          end
-          for (int q = p + 1; q < 4; q++) begin
-            if (sh_live[q]) shadow_lines_distinct : assert (sh_line[p] != sh_line[q]);
-          end
-        end
-      end
-    end
-  end
-
-  // Release bound: an allocating miss whose last fill beat leaves yl2_mem is released in the
-  // next cycle. Cycles in which the completion register is held by a full write queue or by
-  // another completion, or in which a read adopts the entry, are not counted.
-  bit rel_pending[N];
-  int rel_cycles[N];
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (int e = 0; e < N; e++) rel_pending[e] = 1'b0;
-    end else begin
-      for (int e = 0; e < N; e++) begin
-        if (rel_pending[e]) begin
-          if (!((cmp_valid_q && !tp_cmp_ready && int'(cmp_idx_q) == e) ||
-                (cmp_valid_q && int'(cmp_idx_q) != e) || (cmp_load && int'(cmp_gidx) != e) ||
-                adopting[e]))
-            rel_cycles[e]++;
-          if (cmp_push && int'(cmp_idx_q) == e) begin
-            release_within_bound : assert (rel_cycles[e] <= 1);
-            if ((!gnt_q[e] || gnt_done_q[e]) && !snp_need_q[e] && !snp_wait_q[e] && !rls_need_q[e])
-              release_with_completion : assert (early_release);
-            rel_pending[e] = 1'b0;
-          end
-        end
-        if (fill_arriving[e] && act_q[e] && ent_kind[e] == 2'd0 && !cmp_sent_q[e]) begin
-          rel_pending[e] = 1'b1;
-          rel_cycles[e]  = adopting[e] ? -1 : 0;
-        end
-      end
-    end
-  end
+  assert property (tp_cmp_done_valid |-> act_q[tp_cmp_done_idx] && cmp_sent_q[tp_cmp_done_idx] &&
+                   !cmp_done_q[tp_cmp_done_idx]);
 
   // handshakes hold until taken
   rd_stable :
@@ -279,16 +197,4 @@ module yl2_mshr_sva #(
 
 endmodule
 
-bind yl2_mshr yl2_mshr_sva #(
-    .SETS(SETS)
-) u_mshr_sva (
-    .*,
-    .sh_valid(u_shadow.sh_valid),
-    .sh_live (u_shadow.sh_live),
-    .sh_vcam (u_shadow.sh_vcam),
-    .sh_idx  (u_shadow.sh_idx),
-    .sh_line (u_shadow.sh_line),
-    .sh_vline(u_shadow.sh_vline),
-    .sh_head (u_shadow.sh_head),
-    .sh_tail (u_shadow.sh_tail)
-);
+bind yl2_mshr yl2_mshr_sva #(.SETS(SETS)) u_mshr_sva (.*);

@@ -114,6 +114,7 @@ module yl2_mshr #(
   localparam [1:0] KIND_TRANS = 2'd2;
   localparam [1:0] KIND_MAINT = 2'd3;
   localparam [YL2_MSHR_W-1:0] MISS_ENTRIES = YL2_MSHRS;
+  localparam [YL2_MSHR_W-1:0] COUNT_ONE = 1;
   localparam [2:0] MERGE_LIMIT = YL2_MERGE_MAX;
 
   input clk;
@@ -359,7 +360,6 @@ module yl2_mshr #(
   end
 
   wire [YL2_MSHR_W-1:0] f1_idx = {1'b0, f1_id_q};
-  wire [YL2_MSHR_W-1:0] mm_fill_idx = {1'b0, mm_fill_id};
 
   // a clean keeps its line, so its completion writes only the state
   reg [N-1:0] maint_keeps;
@@ -374,8 +374,6 @@ module yl2_mshr #(
   // per-entry requests
   reg [N-1:0] fill_done;
   reg [N-1:0] fill_closing;
-  reg [N-1:0] fill_arriving;
-  reg [N-1:0] adopting;
   reg [N-1:0] snp_idle;
   reg [N-1:0] gnt_ready;
   reg [N-1:0] cmp_ready;
@@ -397,7 +395,7 @@ module yl2_mshr #(
       case (ent_kind[e])
         KIND_ALLOC: begin
           gnt_ready[e] = fill_done[e];
-          cmp_ready[e] = (fill_done[e] || fill_closing[e] || fill_arriving[e]) && !adopting[e];
+          cmp_ready[e] = fill_done[e] || fill_closing[e];
         end
         KIND_TRANS: begin
           gnt_ready[e] = snp_idle[e];
@@ -445,7 +443,6 @@ module yl2_mshr #(
       cam_line_hit[e] = act_q[e] && ent_line[e] == tp_cam_line_t2;
       cam_victim_hit[e] = act_q[e] && vcam_q[e] && ent_vline[e] == tp_cam_line_t2;
       merge_ok[e] = ent_kind[e] == KIND_ALLOC && !fill_done[e] && !fill_closing[e] &&
-          !fill_arriving[e] && !cmp_sent_q[e] &&
           (ent_mcnt[e] + {2'b00, tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]}) < MERGE_LIMIT;
       // No fill beat may have passed the fill stage, so the grant and the completion see the
       // adopted requester.
@@ -457,23 +454,12 @@ module yl2_mshr #(
     end
   end
 
-  // completions of released entries, in write queue order
-  wire sh_hit;
-  wire sh_victim;
-  wire [YL2_MSHR_W-1:0] sh_cam_idx;
-  wire [YL2_WAYS-1:0] sh_ways;
-  wire sh_head_live;
-  wire [YL2_MSHR_W-1:0] sh_head_idx;
-  wire [SW-1:0] sh_head_set;
-  wire cmp_push;
-  wire early_release;
-
-  assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit) || sh_hit;
-  assign ms_cam_idx_t2 = cam_idx | sh_cam_idx;
-  assign ms_cam_victim_t2 = |cam_victim_hit || sh_victim;
-  assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit) && !sh_hit;
-  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit) && !sh_hit;
-  assign ms_set_ways_t2 = set_ways | sh_ways;
+  assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit);
+  assign ms_cam_idx_t2 = cam_idx;
+  assign ms_cam_victim_t2 = |cam_victim_hit;
+  assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit);
+  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit);
+  assign ms_set_ways_t2 = set_ways;
   assign ms_free_count = free_q;
   assign ms_maint_free = !act_q[YL2_MSHR_MAINT];
   assign bk_mshr_busy = busy_q;
@@ -541,15 +527,11 @@ module yl2_mshr #(
   end
 
   // a lookup merges in T3 what it saw in T2, so the last beat in flight already closes the entry
-  // The completion is chosen as the last beat leaves yl2_mem, except while a read adopts the
-  // entry, so that the completion carries the adopted requester.
   always @(*) begin : closing_beat
     integer e;
 
     for (e = 0; e < N; e = e + 1) begin
       fill_closing[e] = f1_valid_q && f1_beat_q && f1_idx == e[YL2_MSHR_W-1:0];
-      fill_arriving[e] = mm_fill_valid && mm_fill_beat && mm_fill_idx == e[YL2_MSHR_W-1:0];
-      adopting[e] = tp_merge_valid_t3 && tp_merge_adopt_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0];
     end
   end
 
@@ -595,7 +577,6 @@ module yl2_mshr #(
   reg dreq_valid_q;
   reg gntn_valid_q;
   reg cmp_valid_q;
-  reg [YL2_MSHR_W-1:0] cmp_idx_q;
 
   // a miss without a back-invalidation sends its read in the cycle after allocation
   wire alloc_reads = tp_alloc_valid_t3 && !alloc_snp &&
@@ -685,55 +666,10 @@ module yl2_mshr #(
   assign ms_gntd_take = f1_take || take_fire;
   assign ms_gntd_dest = f1_take ? f1_src : ent_src[take_gidx];
 
-  // An entry whose completion enters the write queue with nothing else left is released at
-  // once, and its shadow keeps the line in the CAM until the write is in the array.
-  reg [N-1:0] early_ok;
-  always @(*) begin : early_flags
-    integer e;
-
-    for (e = 0; e < N; e = e + 1) begin
-      early_ok[e] = act_q[e] && ent_kind[e] != KIND_MAINT && (!gnt_q[e] || gnt_done_q[e]) &&
-          snp_idle[e] && !rls_need_q[e] && !rd_need_q[e] &&
-          (fill_done[e] || fill_closing[e] || ent_kind[e] == KIND_TRANS);
-    end
-  end
-
-  assign cmp_push = cmp_valid_q && tp_cmp_ready;
-  assign early_release = cmp_push && early_ok[cmp_idx_q];
-  wire sh_pop = tp_cmp_done_valid;
-  wire sh_pulse = sh_pop && sh_head_live;
-
-  yl2_mshr_shadow #(
-      .SETS(SETS)
-  ) u_shadow (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (cmp_push),
-      .push_live    (early_release),
-      .push_idx     (cmp_idx_q),
-      .push_line    (ent_line[cmp_idx_q]),
-      .push_vline   (ent_vline[cmp_idx_q]),
-      .push_vcam    (vcam_q[cmp_idx_q]),
-      .push_set     (ent_set[cmp_idx_q]),
-      .push_way     (ent_way[cmp_idx_q]),
-      .pop_valid    (sh_pop),
-      .cam_line_t2  (tp_cam_line_t2),
-      .cam_set_t2   (tp_cam_set_t2),
-      .cam_hit_t2   (sh_hit),
-      .cam_victim_t2(sh_victim),
-      .cam_idx_t2   (sh_cam_idx),
-      .set_ways_t2  (sh_ways),
-      .head_live    (sh_head_live),
-      .head_idx     (sh_head_idx),
-      .head_set     (sh_head_set)
-  );
-
   // releases and retirement need no handshake, so the lowest index goes first
   reg rls_any;
   reg [YL2_MSHR_W-1:0] rls_gidx;
   reg [N-1:0] rls_grant;
-  reg retire_any;
-  reg [YL2_MSHR_W-1:0] retire_gidx;
   reg [N-1:0] retire_grant;
 
   always @(*) begin : release_and_retire
@@ -741,29 +677,25 @@ module yl2_mshr #(
 
     rls_any = 1'b0;
     rls_gidx = {YL2_MSHR_W{1'b0}};
-    retire_any = 1'b0;
-    retire_gidx = {YL2_MSHR_W{1'b0}};
+    ms_retire_valid = 1'b0;
+    ms_retire_idx = {YL2_MSHR_W{1'b0}};
     for (e = N - 1; e >= 0; e = e - 1) begin
       if (want_rls[e]) begin
         rls_any  = 1'b1;
         rls_gidx = e[YL2_MSHR_W-1:0];
       end
       if (want_retire[e]) begin
-        retire_any  = 1'b1;
-        retire_gidx = e[YL2_MSHR_W-1:0];
+        ms_retire_valid = 1'b1;
+        ms_retire_idx   = e[YL2_MSHR_W-1:0];
       end
     end
-
-    // the wake of a shadow goes first, a late retirement waits a cycle
-    ms_retire_valid = sh_pulse || retire_any;
-    ms_retire_idx   = sh_pulse ? sh_head_idx : retire_gidx;
     for (e = 0; e < N; e = e + 1) begin
       rls_grant[e] = rls_any && rls_gidx == e[YL2_MSHR_W-1:0];
-      retire_grant[e] = !sh_pulse && retire_any && retire_gidx == e[YL2_MSHR_W-1:0];
+      retire_grant[e] = ms_retire_valid && ms_retire_idx == e[YL2_MSHR_W-1:0];
     end
   end
 
-  assign ms_retire_set = sh_pulse ? sh_head_set : ent_set[retire_gidx];
+  assign ms_retire_set = ent_set[ms_retire_idx];
 
   // output registers
   reg [YL2_MSHR_W-1:0] snp_idx_q;
@@ -787,6 +719,7 @@ module yl2_mshr #(
   reg [YL2_GNT_HDR_W-1:0] dreq_hdr_q;
   reg [YL2_MSHR_W-1:0] gntn_idx_q;
   reg [YL2_GNT_HDR_W-1:0] gntn_hdr_q;
+  reg [YL2_MSHR_W-1:0] cmp_idx_q;
   reg [SW-1:0] cmp_set_q;
   reg [YL2_WAY_W-1:0] cmp_way_q;
   reg cmp_tag_we_q;
@@ -902,10 +835,7 @@ module yl2_mshr #(
   // entry events
   wire adopt_merge = tp_merge_valid_t3 && tp_merge_adopt_t3;
   wire alloc_miss = tp_alloc_valid_t3 && tp_alloc_kind_t3 != KIND_MAINT;
-  wire retire_miss = !sh_pulse && retire_any && retire_gidx != YL2_MSHR_MAINT;
-  wire [1:0] freed_count = {1'b0, retire_miss} + {1'b0, early_release};
-  wire [YL2_MSHR_W-1:0] freed_wide = {{YL2_MSHR_W - 2{1'b0}}, freed_count};
-  wire [YL2_MSHR_W-1:0] alloc_wide = {{YL2_MSHR_W - 1{1'b0}}, alloc_miss};
+  wire retire_miss = ms_retire_valid && ms_retire_idx != YL2_MSHR_MAINT;
   wire dreq_accept = dreq_valid_q && dt_ms_ready;
   wire gntn_accept = gntn_valid_q && tp_gntn_ready;
   wire [YL2_DIR_W-1:0] done_dir = trans_dir(
@@ -953,8 +883,13 @@ module yl2_mshr #(
       free_q <= MISS_ENTRIES;
       busy_q <= {YL2_MSHR_W{1'b0}};
     end else begin
-      free_q <= free_q + freed_wide - alloc_wide;
-      busy_q <= busy_q + alloc_wide - freed_wide;
+      if (alloc_miss && !retire_miss) begin
+        free_q <= free_q - COUNT_ONE;
+        busy_q <= busy_q + COUNT_ONE;
+      end else if (retire_miss && !alloc_miss) begin
+        free_q <= free_q + COUNT_ONE;
+        busy_q <= busy_q - COUNT_ONE;
+      end
 
       for (e = 0; e < N; e = e + 1) begin
         if (tp_alloc_valid_t3 && ms_alloc_idx == e[YL2_MSHR_W-1:0]) begin
@@ -977,8 +912,7 @@ module yl2_mshr #(
           vcam_q[e] <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
           ent_mcnt[e] <= 3'd0;
         end else begin
-          if (retire_grant[e] || (early_release && cmp_idx_q == e[YL2_MSHR_W-1:0]))
-            act_q[e] <= 1'b0;
+          if (retire_grant[e]) act_q[e] <= 1'b0;
           if (tp_merge_valid_t3 && tp_merge_idx_t3 == e[YL2_MSHR_W-1:0]) begin
             ent_mcnt[e] <= ent_mcnt[e] + 3'd1;
             if (tp_merge_adopt_t3) gnt_q[e] <= 1'b1;
@@ -1013,7 +947,7 @@ module yl2_mshr #(
 
           // completion
           if (cmp_load && cmp_grant[e]) cmp_sent_q[e] <= 1'b1;
-          if (sh_pop && !sh_head_live && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
+          if (tp_cmp_done_valid && tp_cmp_done_idx == e[YL2_MSHR_W-1:0]) begin
             cmp_done_q[e] <= 1'b1;
             vcam_q[e] <= 1'b0;
           end

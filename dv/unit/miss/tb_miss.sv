@@ -381,7 +381,6 @@ module tb_miss;
   bit e_took_credit[32];
   bit e_cmp_seen[32];
   bit e_cmp_done[32];
-  int e_gnt_cycle[32];
   bit e_released[32];
   logic [7:0] e_snp_sent[32];
   logic [7:0] e_vsnp_sent[32];
@@ -418,22 +417,7 @@ module tb_miss;
 
   function automatic int find_entry(logic [41:0] line, output bit victim,
                                     input bit registered = 1'b0);
-    bit shadow;
-    return find_holder(line, victim, shadow, registered);
-  endfunction
-
-  function automatic int find_holder(logic [41:0] line, output bit victim, output bit shadow,
-                                     input bit registered = 1'b0);
     victim = 1'b0;
-    shadow = 1'b0;
-    foreach (sh_idx[p]) begin
-      if (!sh_live[p]) continue;
-      if (sh_line[p] == line || (sh_victim[p] && sh_vline[p] == line)) begin
-        victim = sh_line[p] != line;
-        shadow = 1'b1;
-        return sh_idx[p];
-      end
-    end
     for (int i = 0; i < 32; i++) begin
       if (registered && e_alloc_cycle[i] >= cycle) continue;
       if (e_valid[i] && e_line[i] == line) return i;
@@ -504,19 +488,6 @@ module tb_miss;
   // completion queue model
   int done_timer[$];
   int done_idx[$];
-  bit done_live[$];
-
-  // lines of released entries whose completion is still queued, in queue order
-  int sh_idx[$];
-  logic [41:0] sh_line[$];
-  logic [41:0] sh_vline[$];
-  bit sh_victim[$];
-  int sh_set[$];
-  int sh_way[$];
-  bit sh_live[$];
-  int early_releases, late_retires, max_early, shadow_hits;
-  bit shadow_popped;
-  int popped_idx, popped_set;
 
   // dataless lane
   logic [52:0] gntn_q[$];
@@ -542,7 +513,6 @@ module tb_miss;
     for (int i = 0; i < 32; i++)
     if (e_valid[i] && e_set[i] == set && e_kind[i] != 1 && !(registered && e_alloc_cycle[i] >= cycle))
       r[e_way[i]] = 1'b1;
-    foreach (sh_idx[p]) if (sh_live[p] && sh_set[p] == set) r[sh_way[p]] = 1'b1;
     return r;
   endfunction
 
@@ -555,11 +525,11 @@ module tb_miss;
 
   // CAM reference, checked every cycle against a random query
   task automatic check_cam();
-    bit v, shadow;
+    bit v;
     int i;
     bit must, may;
     int merges;
-    i = find_holder(tp_cam_line_t2, v, shadow, 1'b1);
+    i = find_entry(tp_cam_line_t2, v, 1'b1);
     if (tp_alloc_valid_t3 && int'(ms_alloc_idx) != alloc_slot)
       fail($sformatf("allocation index %0d, lowest free entry %0d", ms_alloc_idx, alloc_slot));
     if (int'(ms_free_count) != 32 - registered_count())
@@ -596,21 +566,6 @@ module tb_miss;
            )
            ));
     if (i < 0) return;
-    if (shadow) begin
-      shadow_hits++;
-      if (int'(ms_cam_idx_t2) != i || ms_cam_victim_t2 != v || ms_cam_mergeable_t2 || ms_cam_adopt_t2)
-        fail($sformatf(
-             "CAM for line %h of a released entry gives entry %0d victim %0d mergeable %0d adopt %0d, expected %0d %0d",
-             tp_cam_line_t2,
-             ms_cam_idx_t2,
-             ms_cam_victim_t2,
-             ms_cam_mergeable_t2,
-             ms_cam_adopt_t2,
-             i,
-             v
-             ));
-      return;
-    end
     if (int'(ms_cam_idx_t2) != i || ms_cam_victim_t2 != v)
       fail($sformatf(
            "CAM for line %h gives entry %0d victim %0d, expected %0d %0d",
@@ -944,7 +899,6 @@ module tb_miss;
       fail($sformatf("entry %0d (opc %0d) sends a grant by %s but needs none", i, e_opc[i], path));
     if (e_gnt_issued[i]) fail($sformatf("entry %0d sends a second grant by %s", i, path));
     e_gnt_issued[i] = 1'b1;
-    e_gnt_cycle[i] = cycle;
     if (e_src[i] < 8) inflight[e_src[i]]++;
     else io_grants_inflight++;
   endtask
@@ -978,24 +932,6 @@ module tb_miss;
 
   // one step of every model
   task automatic step();
-    // the completion at the head of the queue reaches the array this cycle
-    shadow_popped = 1'b0;
-    if (tp_cmp_done_valid) begin
-      if (sh_idx.size() == 0 || sh_idx[0] != int'(tp_cmp_done_idx))
-        fail($sformatf("completion of entry %0d written out of queue order", tp_cmp_done_idx));
-      else begin
-        shadow_popped = sh_live[0];
-        popped_idx = sh_idx[0];
-        popped_set = sh_set[0];
-        void'(sh_idx.pop_front());
-        void'(sh_line.pop_front());
-        void'(sh_vline.pop_front());
-        void'(sh_victim.pop_front());
-        void'(sh_set.pop_front());
-        void'(sh_way.pop_front());
-        void'(sh_live.pop_front());
-      end
-    end
 
     // memory read requests
     if (ms_rd_valid && mm_rd_ready) begin
@@ -1513,29 +1449,6 @@ module tb_miss;
                ));
         done_timer.push_back(1 + rnd(3));
         done_idx.push_back(i);
-        // nothing else left: the entry is released and its line stays held until the write
-        if (e_kind[i] != 3 && (!e_gnt[i] || (e_gnt_issued[i] && e_gnt_cycle[i] < cycle)) &&
-            rsp_complete(i) && !(e_wb[i] && e_vdir[i][14] && !e_released[i]) &&
-            (e_kind[i] == 2 || e_fill_beats[i] == 2)) begin
-          done_live.push_back(1'b1);
-          sh_idx.push_back(i);
-          sh_line.push_back(e_line[i]);
-          sh_vline.push_back(e_vline[i]);
-          sh_victim.push_back(e_kind[i] == 0 && e_victim[i]);
-          sh_set.push_back(e_set[i]);
-          sh_way.push_back(e_way[i]);
-          sh_live.push_back(1'b1);
-          retire_entry(i, 1'b1);
-        end else begin
-          done_live.push_back(1'b0);
-          sh_idx.push_back(i);
-          sh_line.push_back(e_line[i]);
-          sh_vline.push_back(e_vline[i]);
-          sh_victim.push_back(1'b0);
-          sh_set.push_back(e_set[i]);
-          sh_way.push_back(e_way[i]);
-          sh_live.push_back(1'b0);
-        end
       end
     end
     tp_cmp_ready <= chance(cmp_ready_percent);
@@ -1547,7 +1460,7 @@ module tb_miss;
       i = done_idx.pop_front();
       tp_cmp_done_valid <= 1'b1;
       tp_cmp_done_idx   <= 6'(i);
-      if (!done_live.pop_front()) e_cmp_done[i] = 1'b1;
+      e_cmp_done[i] = 1'b1;
     end
 
     // waits imposed on entries that count against the retirement bound
@@ -1566,73 +1479,57 @@ module tb_miss;
       if (stalled) e_wait[i]++;
     end
 
-    // retirement, first the wake of a released entry whose completion is now in the array
-    if (shadow_popped) begin
-      if (!ms_retire_valid || int'(ms_retire_idx) != popped_idx ||
-          int'(ms_retire_set) != popped_set)
-        fail($sformatf(
-             "completion of released entry %0d in the array, wake %0d entry %0d set %0d",
-             popped_idx,
-             ms_retire_valid,
-             ms_retire_idx,
-             ms_retire_set
-             ));
-    end else if (ms_retire_valid) begin
+    // retirement
+    if (ms_retire_valid) begin
       int i;
       i = int'(ms_retire_idx);
       if (i >= 32 || !e_valid[i]) fail($sformatf("retirement of idle entry %0d", i));
-      else retire_entry(i, 1'b0);
+      else begin
+        logic [14:0] dir;
+        bit a, b;
+        if (int'(ms_retire_set) != e_set[i])
+          fail($sformatf("entry %0d retires with set %0d", i, ms_retire_set));
+        if (e_gnt[i] && !e_gnt_issued[i]) fail($sformatf("entry %0d retires before its grant", i));
+        if (e_gnt[i] && e_gdata[i] && e_fwd_beats[i] == 1)
+          fail($sformatf("entry %0d retires in the middle of a forwarded grant", i));
+        if (cmp_expected(i, dir, a, b) && !e_cmp_done[i])
+          fail($sformatf("entry %0d retires before its completion is in the array", i));
+        if (e_kind[i] != 2 && e_fill_beats[i] < 2)
+          fail($sformatf("entry %0d retires before its fill", i));
+        if (!rsp_complete(i)) fail($sformatf("entry %0d retires before its snoop responses", i));
+        if (e_wb[i] && !e_vdir[i][14] && e_vdir[i][10:3] != 0) begin
+          if (e_released[i]) shared_dirty_released++;
+          else shared_dirty_kept++;
+        end
+        if (e_wb[i] && e_vdir[i][14] && !e_released[i])
+          fail($sformatf(
+               "entry %0d retires without releasing writeback entry %0d (victim %h directory %h, responses %h, data beats %0d)",
+               i,
+               e_wb_idx[i],
+               e_vline[i],
+               e_vdir[i],
+               e_vrsp_in[i],
+               e_swb_beats[i]
+               ));
+        if (e_kind[i] != 2) begin
+          int took;
+          took = cycle - e_last_fill[i] - e_wait[i];
+          if (took > max_retire) max_retire = took;
+          if (took > RETIRE_BOUND)
+            fail($sformatf(
+                 "entry %0d retires %0d cycles after its last fill beat beyond %0d cycles of imposed waits",
+                 i,
+                 cycle - e_last_fill[i],
+                 e_wait[i]
+                 ));
+        end
+        if (e_wb[i]) wb_busy[e_wb_idx[i]] = 1'b0;
+        e_valid[i] = 1'b0;
+        e_sdata_reserved[i] = 1'b0;
+        entries_used--;
+        retires++;
+      end
     end
-  endtask
-
-  // checks shared by a release at the completion and a retirement after it
-  task automatic retire_entry(int i, bit early);
-    logic [14:0] dir;
-    bit a, b;
-    if (!early && int'(ms_retire_set) != e_set[i])
-      fail($sformatf("entry %0d retires with set %0d", i, ms_retire_set));
-    if (e_gnt[i] && !e_gnt_issued[i]) fail($sformatf("entry %0d retires before its grant", i));
-    if (e_gnt[i] && e_gdata[i] && e_fwd_beats[i] == 1)
-      fail($sformatf("entry %0d retires in the middle of a forwarded grant", i));
-    if (!early && cmp_expected(i, dir, a, b) && !e_cmp_done[i])
-      fail($sformatf("entry %0d retires before its completion is in the array", i));
-    if (e_kind[i] != 2 && e_fill_beats[i] < 2)
-      fail($sformatf("entry %0d retires before its fill", i));
-    if (!rsp_complete(i)) fail($sformatf("entry %0d retires before its snoop responses", i));
-    if (e_wb[i] && !e_vdir[i][14] && e_vdir[i][10:3] != 0) begin
-      if (e_released[i]) shared_dirty_released++;
-      else shared_dirty_kept++;
-    end
-    if (e_wb[i] && e_vdir[i][14] && !e_released[i])
-      fail($sformatf(
-           "entry %0d retires without releasing writeback entry %0d (victim %h directory %h, responses %h, data beats %0d)",
-           i,
-           e_wb_idx[i],
-           e_vline[i],
-           e_vdir[i],
-           e_vrsp_in[i],
-           e_swb_beats[i]
-           ));
-    if (e_kind[i] != 2) begin
-      int took;
-      took = cycle - e_last_fill[i] - e_wait[i];
-      if (took > max_retire) max_retire = took;
-      if (early && took > max_early) max_early = took;
-      if (took > RETIRE_BOUND)
-        fail($sformatf(
-             "entry %0d retires %0d cycles after its last fill beat beyond %0d cycles of imposed waits",
-             i,
-             cycle - e_last_fill[i],
-             e_wait[i]
-             ));
-    end
-    if (early) early_releases++;
-    else late_retires++;
-    if (e_wb[i]) wb_busy[e_wb_idx[i]] = 1'b0;
-    e_valid[i] = 1'b0;
-    e_sdata_reserved[i] = 1'b0;
-    entries_used--;
-    retires++;
   endtask
 
   // the wait counter only starts at the last fill beat
@@ -2054,10 +1951,6 @@ module tb_miss;
     $display("  dirty victims held only in S: %0d released, %0d not released",
              shared_dirty_released, shared_dirty_kept);
     $display("  reads adopted by prefetch entries: %0d", adoptions);
-    $display(
-        "  %0d entries released with their completion (at most %0d cycles after the last fill beat beyond imposed waits), %0d retired after it, %0d lookups of lines held by released entries",
-        early_releases, max_early, late_retires, shadow_hits);
-    if (early_releases == 0 || shadow_hits == 0) fail("no entry was released with its completion");
     $display("  cycles with a snoop held while a grant to the I/O port was in flight: %0d",
              io_hold_cycles);
     if (test == "io_grants" && io_hold_cycles == 0)
