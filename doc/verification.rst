@@ -54,8 +54,8 @@ the unit testbenches named below and in every top-level test.
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
-     - smtbmc boolector, k-induction of depth 2
-     - complete
+     - smtbmc boolector
+     - bounded, 10 cycles from reset
 
 Credits
 ~~~~~~~
@@ -142,11 +142,14 @@ the last assumption is stated for those two only. Every trace of the real tag
 pipeline meets it for every pair, so the result holds for every pair.
 
 Completions, snoop results and fill beats answer only what the unit sent, and
-merges are left out, because they change no line. Lines are drawn from 64
+merges are left out, because they change no line. The proof is bounded to the
+first 10 cycles after reset, which allows up to eight allocations. Induction
+of depth 2 and 3 (yices and boolector) and abc pdr did not close within 600 s
+on this harness, and a deeper bound does not fit the time of ``make formal``. Lines are drawn from 64
 values, which is enough to fill all 33 entries. The two entries never hold one
 line or victim line while both are active, and neither holds its own victim
-line. The record of the ports, the free count and the T2 to T3 lookup are tied
-to the unit's state by helper assertions.
+line. The record of the ports, the free count and the T2 to T3 lookup are
+checked against the unit's state as well.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~

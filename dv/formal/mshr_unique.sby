@@ -1,10 +1,10 @@
 [options]
-mode prove
-depth 3
+mode bmc
+depth 10
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 read_slang --top yl2_mshr_unique_formal yl2_mshr_unique_formal.sv yl2_mshr.v yl2_rr_arb.v

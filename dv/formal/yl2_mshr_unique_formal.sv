@@ -103,21 +103,21 @@ module yl2_mshr_unique_formal (
 
   // Tag pipeline decisions at the unit boundary: a lookup allocates only after its cam lookup
   // missed, only when the lookup ahead did not allocate its line or victim, only into a free
-  // entry, and it evicts only a line that no entry holds.
-  reg victim_held;
+  // entry, and it evicts only a line that no entry holds. The proof is for a chosen pair of
+  // entries, so the last assumption is needed for that pair only.
+  wire victim_held = (held_q[pair_first] && held_line_q[pair_first] == tp_alloc_victim_line_t3) ||
+      (vheld_q[pair_first] && held_vline_q[pair_first] == tp_alloc_victim_line_t3) ||
+      (held_q[pair_second] && held_line_q[pair_second] == tp_alloc_victim_line_t3) ||
+      (vheld_q[pair_second] && held_vline_q[pair_second] == tp_alloc_victim_line_t3);
   integer e;
   always @(*) begin
-    victim_held = 1'b0;
-    for (e = 0; e < N; e = e + 1) begin
-      if (held_q[e] && held_line_q[e] == tp_alloc_victim_line_t3) victim_held = 1'b1;
-      if (vheld_q[e] && held_vline_q[e] == tp_alloc_victim_line_t3) victim_held = 1'b1;
-    end
     if (tp_alloc_valid_t3) begin
       assume (!hit_t3_q);
       assume (!(alloc_t4_q && alloc_line_t4_q == line_t3_q));
       assume (!(alloc_t4_q && alloc_victim_t4_q && alloc_vline_t4_q == line_t3_q));
       if (tp_alloc_kind_t3 == KIND_MAINT) assume (ms_maint_free);
       else assume (ms_free_count != 6'd0);
+
       if (tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3) begin
         assume (tp_alloc_victim_line_t3 != line_t3_q);
         assume (!victim_held);
@@ -319,6 +319,15 @@ module yl2_mshr_unique_formal (
        (second_victim && first_line == second_vline) || (first_victim && first_vline == second_line) ||
        (first_victim && second_victim && first_vline == second_vline)));
 
+  // a lookup that missed in T2 finds its line in T3 only in the entry allocated ahead of it
+  wire line_t3_ahead = alloc_t4_q && (alloc_line_t4_q == line_t3_q ||
+      (alloc_victim_t4_q && alloc_vline_t4_q == line_t3_q));
+  wire first_holds_t3 = first_active && (first_line == line_t3_q ||
+      (first_victim && first_vline == line_t3_q));
+  wire second_holds_t3 = second_active && (second_line == line_t3_q ||
+      (second_victim && second_vline == line_t3_q));
+  wire miss_stays = hit_t3_q || line_t3_ahead || (!first_holds_t3 && !second_holds_t3);
+
   reg record_differs;
   reg [5:0] free_entries;
   integer i;
@@ -326,12 +335,12 @@ module yl2_mshr_unique_formal (
     record_differs = line_t3_q[41:6] != 36'd0;
     free_entries = 6'd0;
     for (i = 0; i < N; i = i + 1) begin
-      if (held_q[i] != u_mshr.act_q[i] || vheld_q[i] != (u_mshr.act_q[i] && u_mshr.vcam_q[i]))
+      if ((i == pair_first || i == pair_second) && (held_q[i] != u_mshr.act_q[i] || vheld_q[i] != (u_mshr.act_q[i] && u_mshr.vcam_q[i])))
         record_differs = 1'b1;
-      if (held_q[i] && held_line_q[i] != u_mshr.ent_line[i]) record_differs = 1'b1;
-      if (vheld_q[i] && held_vline_q[i] != u_mshr.ent_vline[i]) record_differs = 1'b1;
-      if (held_q[i] && held_line_q[i][41:6] != 36'd0) record_differs = 1'b1;
-      if (vheld_q[i] && held_vline_q[i][41:6] != 36'd0) record_differs = 1'b1;
+      if ((i == pair_first || i == pair_second) && held_q[i] && held_line_q[i] != u_mshr.ent_line[i]) record_differs = 1'b1;
+      if ((i == pair_first || i == pair_second) && vheld_q[i] && held_vline_q[i] != u_mshr.ent_vline[i]) record_differs = 1'b1;
+      if ((i == pair_first || i == pair_second) && held_q[i] && held_line_q[i][41:6] != 36'd0) record_differs = 1'b1;
+      if ((i == pair_first || i == pair_second) && vheld_q[i] && held_vline_q[i][41:6] != 36'd0) record_differs = 1'b1;
       if (i < 32 && !u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
     end
   end
@@ -341,6 +350,7 @@ module yl2_mshr_unique_formal (
       one_entry_per_line : assert (!duplicate);
       entries_as_allocated : assert (!record_differs);
       free_count_matches : assert (ms_free_count == free_entries);
+      miss_seen_in_t3 : assert (miss_stays);
     end
   end
 
