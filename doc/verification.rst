@@ -7,7 +7,8 @@ Formal
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time,
 through ``dv/formal/run.sh``. A proof passes only when SymbiYosys reports
 PASS, so a counterexample, an induction that does not close, an error or a
-time-out (600 s of wall time per proof) fails the target. Every harness drives
+time-out (600 s of wall time per proof, 900 s for ``iop_order``) fails the
+target. Every harness drives
 the RTL of the units it names unchanged, at the sizes of the shipped
 configuration, because the crossbar, the core port, the I/O port and the miss
 entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a

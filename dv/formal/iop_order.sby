@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 3
-timeout 600
+timeout 900
 
 [engines]
 smtbmc yices

@@ -127,7 +127,7 @@ module yl2_mshr_unique_formal (
     end
   end
 
-  // Lines are drawn from 64, enough to fill every entry, so that the solver compares six bits.
+  // lines are drawn from 64 values, enough to fill every entry
   always @(*) begin
     assume (tp_cam_line_t2[41:6] == 36'd0);
     assume (tp_alloc_victim_line_t3[41:6] == 36'd0);

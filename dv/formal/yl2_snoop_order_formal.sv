@@ -282,10 +282,11 @@ module yl2_snoop_order_formal (
         end
       end
 
-      // a grant leaves only once issued, and at most eight are out per destination
+      // a grant leaves only once issued, at the earliest in the cycle of its issue, and at most
+      // eight are out per destination
       always @(*) begin
         if (!first_cycle) begin
-          assume ({4'd0, departed} <= in_bank_q);
+          assume ({4'd0, departed} <= in_bank_q + {3'd0, issued});
           assume (in_bank_next <= 6'd8);
         end
       end

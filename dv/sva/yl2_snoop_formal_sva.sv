@@ -52,8 +52,9 @@ module yl2_snoop_formal_sva (
       else in_bank_q <= in_bank_q + 6'(issued) - 6'(departed);
     end
 
+    // a grant can be issued and leave in one cycle
     grant_departs_once_issued :
-    assert property (6'(departed) <= in_bank_q);
+    assert property (6'(departed) <= in_bank_q + 6'(issued));
     grants_within_credits :
     assert property (in_bank_q <= 6'd8);
     // the snoop register is loaded in the cycle in which the last earlier grant left at the latest
