@@ -8,12 +8,17 @@ Formal
 through ``dv/formal/run.sh``. A proof passes only when SymbiYosys reports
 PASS, so a counterexample, an induction that does not close, an error or a
 time-out (600 s of wall time per proof, 900 s for ``iop_order``) fails the
-target. Every harness drives
-the RTL of the units it names unchanged, at the sizes of the shipped
-configuration, because the crossbar, the core port, the I/O port and the miss
-entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
+target. Every harness drives the RTL of the units it names unchanged, at the
+sizes of the shipped configuration, because the crossbar, the core port, the
+I/O port and the miss entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
 unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
 Data buses are tied off, since no property depends on them.
+
+The times in the table are wall times of one ``make formal`` run on a shared
+eight-core machine with a load average of about 20. That run took 612 s of
+wall time and 434 CPU-seconds, against an aim of five minutes on two cores.
+The I/O order proof set the run's length, and took 364 s and 391 s in two
+earlier runs of the same harness.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -28,35 +33,41 @@ the unit testbenches named below and in every top-level test.
      - units
      - engine
      - result
+     - time (s)
    * - ``xbar_credit:request``
      - request and eviction credits of core 0 are neither lost nor duplicated
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
+     - 122
    * - ``xbar_credit:response``
      - snoop, grant-with-data and grant credits of core 0 are neither lost nor
        duplicated
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
+     - 79
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
+     - 13
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
+     - 612
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
      - smtbmc boolector
      - bounded, 10 cycles from reset
+     - 277
 
 Credits
 ~~~~~~~
@@ -101,8 +112,9 @@ Snoop order
 ``yl2_snoop`` is connected to bank 0 of ``yl2_xbar``. Grants are issued to any
 core by the five events the bank has (T4, a forwarded fill, an array grant of
 a miss entry, a grant without data of a miss entry and forwarded snoop data),
-and leave on the bank's two grant lanes in any order and at any later time,
-with at most eight per core in the bank at once (its grant credits). Snoop
+and leave on the bank's two grant lanes in any order, in the cycle of their
+issue or later, with at most eight per core in the bank at once (its grant
+credits). Snoop
 requests are held until taken, snoop responses and data buffer frees are free.
 When a snoop arrives at a core's snoop buffer, every grant issued to that core
 up to the cycle in which the snoop left ``yl2_snoop`` has already arrived in
