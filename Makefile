@@ -107,27 +107,33 @@ mutants:
 mutants-top:
 	MUTANT_OUT=$(abspath $(BUILD))/mutants-top bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
-# The top-level list and the unit testbenches run once more with coverage on, side by side.
-# Failing runs are left to make test. The report fails when a run left no coverage data.
+# The top-level list and the unit testbenches run with coverage on, side by side, and fail the
+# target as in make test. The report fails it too when a run left no coverage data.
 COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_UNITS ?= $(UNIT_SCRIPTS)
+COVERAGE_UNIT_DIRS := $(foreach script,$(COVERAGE_UNITS),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script)))))
 
 .PHONY: coverage
 
 coverage:
-	@mkdir -p $(COVERAGE_BUILD)
-	@( COVERAGE=1 BUILD_JOBS=$(COVERAGE_JOBS) JOBS=$(COVERAGE_JOBS) bash $(TOP_SCRIPT) $(COVERAGE_BUILD) \
-	    > $(COVERAGE_BUILD)/top.log 2>&1 || echo "FAIL $(TOP_SCRIPT) (see $(COVERAGE_BUILD)/top.log)" ) & \
+	@mkdir -p $(COVERAGE_BUILD); \
+	( COVERAGE=1 BUILD_JOBS=$(COVERAGE_JOBS) JOBS=$(COVERAGE_JOBS) bash $(TOP_SCRIPT) $(COVERAGE_BUILD) \
+	    > $(COVERAGE_BUILD)/top.log 2>&1; echo $$? > $(COVERAGE_BUILD)/top.status ) & \
 	for script in $(COVERAGE_UNITS); do \
-	  name=$$(basename $$(dirname $$script)); \
-	  COVERAGE=1 bash $$script $(COVERAGE_BUILD)/unit_$$name > $(COVERAGE_BUILD)/unit_$$name.log 2>&1 || \
-	    echo "FAIL $$script (see $(COVERAGE_BUILD)/unit_$$name.log)"; \
+	  dir=$(COVERAGE_BUILD)/unit_$$(basename $$(dirname $$script)); \
+	  COVERAGE=1 bash $$script $$dir > $$dir.log 2>&1; echo $$? > $$dir.status; \
 	done; \
-	wait
+	wait; \
+	failed=0; \
+	for name in top $(notdir $(COVERAGE_UNIT_DIRS)); do \
+	  echo "== $$name"; cat $(COVERAGE_BUILD)/$$name.log; \
+	  [ "$$(cat $(COVERAGE_BUILD)/$$name.status)" = 0 ] || failed=1; \
+	done; \
 	python3 dv/cov/report.py --expect $(COVERAGE_BUILD)/cov/runs.txt --merged $(COVERAGE_BUILD)/coverage.dat \
-	  $(COVERAGE_BUILD)/cov $(foreach script,$(COVERAGE_UNITS),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script))))/cov) \
-	  > $(COVERAGE_BUILD)/report.txt; status=$$?; cat $(COVERAGE_BUILD)/report.txt; exit $$status
+	  $(COVERAGE_BUILD)/cov $(addsuffix /cov,$(COVERAGE_UNIT_DIRS)) > $(COVERAGE_BUILD)/report.txt || failed=1; \
+	cat $(COVERAGE_BUILD)/report.txt; \
+	exit $$failed
 
 .PHONY: synth
 
