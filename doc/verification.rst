@@ -63,6 +63,22 @@ and every unhit cover point and covergroup bin. Tests that fail while
 coverage is collected are reported by the run script and left to
 ``make test``.
 
+Cost
+~~~~
+
+A coverage build of the default configuration took 631 CPU-seconds, against
+554 CPU-seconds for the same build without coverage with ccache disabled, so
+coverage costs about 1.14 builds. The other coverage builds took 658 (512 sets,
+no option) and 751 CPU-seconds (32 sets, every option). The 60 default
+entries of the list simulated in 765 CPU-seconds with coverage, against 639
+CPU-seconds measured for them without coverage at an earlier commit, which
+suggests about 20% more run time. Both builds were made while the machine ran
+other builds, so the wall times (656 s to 1,801 s) say little. Because one
+coverage build costs less than two builds, the top-level suite is best run
+once per configuration with coverage on, and ``make coverage`` fails on a
+failing run as ``make test`` does, so it can take the place of the top-level
+half of ``make test``.
+
 Exclusions
 ~~~~~~~~~~
 
