@@ -79,6 +79,35 @@ once per configuration with coverage on, and ``make coverage`` fails on a
 failing run as ``make test`` does, so it can take the place of the top-level
 half of ``make test``.
 
+Measured
+~~~~~~~~
+
+The figures below come from one run of the list in three of the four
+configurations (86 of 88 entries) and the lib, mem, miss, lookup, pref and
+data unit testbenches. The two entries of the build with 32 sets and no option,
+and the fabric unit testbench, were not run with coverage. The three
+``csr_regs`` entries ran from a copy of the tree without ``sw/`` and failed on
+the missing register header, so they add only their first cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - lines of ``rtl``
+     - 3,192 of 3,223, 99.0%
+     - 90%
+   * - branch arms of ``rtl``
+     - 1,443 of 1,466, 98.4%
+     - 90%
+   * - cover points and bins of ``dv/cov``
+     - 756 of 872, 86.7%
+     - none stated
+   * - file under 90%
+     - ``yl2_ram_sp`` lines 76.9% (10 of 13)
+     - 90%
+
 Exclusions
 ~~~~~~~~~~
 
