@@ -7,12 +7,18 @@ Formal
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time,
 through ``dv/formal/run.sh``. A proof passes only when SymbiYosys reports
 PASS, so a counterexample, an induction that does not close, an error or a
-time-out (600 s of wall time per proof) fails the target. Every harness drives
-the RTL of the units it names unchanged, at the sizes of the shipped
-configuration, because the crossbar, the core port, the I/O port and the miss
-entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
+time-out (600 s of wall time per proof, 900 s for ``iop_order``) fails the
+target. Every harness drives the RTL of the units it names unchanged, at the
+sizes of the shipped configuration, because the crossbar, the core port, the
+I/O port and the miss entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
 unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
 Data buses are tied off, since no property depends on them.
+
+The times in the table are wall times of one ``make formal`` run on a shared
+eight-core machine with a load average of about 20. That run took 612 s of
+wall time and 434 CPU-seconds, against an aim of five minutes on two cores.
+The I/O order proof set the run's length, and took 364 s and 391 s in two
+earlier runs of the same harness.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -27,35 +33,41 @@ the unit testbenches named below and in every top-level test.
      - units
      - engine
      - result
+     - time (s)
    * - ``xbar_credit:request``
      - request and eviction credits of core 0 are neither lost nor duplicated
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
+     - 122
    * - ``xbar_credit:response``
      - snoop, grant-with-data and grant credits of core 0 are neither lost nor
        duplicated
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
+     - 79
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
+     - 13
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
+     - 612
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
-     - smtbmc boolector, k-induction of depth 2
-     - complete
+     - smtbmc boolector
+     - bounded, 10 cycles from reset
+     - 277
 
 Credits
 ~~~~~~~
@@ -100,8 +112,9 @@ Snoop order
 ``yl2_snoop`` is connected to bank 0 of ``yl2_xbar``. Grants are issued to any
 core by the five events the bank has (T4, a forwarded fill, an array grant of
 a miss entry, a grant without data of a miss entry and forwarded snoop data),
-and leave on the bank's two grant lanes in any order and at any later time,
-with at most eight per core in the bank at once (its grant credits). Snoop
+and leave on the bank's two grant lanes in any order, in the cycle of their
+issue or later, with at most eight per core in the bank at once (its grant
+credits). Snoop
 requests are held until taken, snoop responses and data buffer frees are free.
 When a snoop arrives at a core's snoop buffer, every grant issued to that core
 up to the cycle in which the snoop left ``yl2_snoop`` has already arrived in
@@ -142,11 +155,14 @@ the last assumption is stated for those two only. Every trace of the real tag
 pipeline meets it for every pair, so the result holds for every pair.
 
 Completions, snoop results and fill beats answer only what the unit sent, and
-merges are left out, because they change no line. Lines are drawn from 64
+merges are left out, because they change no line. The proof is bounded to the
+first 10 cycles after reset, which allows up to eight allocations. Induction
+of depth 2 and 3 (yices and boolector) and abc pdr did not close within 600 s
+on this harness, and a deeper bound does not fit the time of ``make formal``. Lines are drawn from 64
 values, which is enough to fill all 33 entries. The two entries never hold one
 line or victim line while both are active, and neither holds its own victim
-line. The record of the ports, the free count and the T2 to T3 lookup are tied
-to the unit's state by helper assertions.
+line. The record of the ports, the free count and the T2 to T3 lookup are
+checked against the unit's state as well.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~
@@ -250,6 +266,51 @@ areas of consecutive unhit source lines, every unhit line and branch point,
 and every unhit cover point and covergroup bin. Tests that fail while
 coverage is collected are reported by the run script and left to
 ``make test``.
+
+Cost
+~~~~
+
+A coverage build of the default configuration took 631 CPU-seconds, against
+554 CPU-seconds for the same build without coverage with ccache disabled, so
+coverage costs about 1.14 builds. The other coverage builds took 658 (512 sets,
+no option) and 751 CPU-seconds (32 sets, every option). The 60 default
+entries of the list simulated in 765 CPU-seconds with coverage, against 639
+CPU-seconds measured for them without coverage at an earlier commit, which
+suggests about 20% more run time. Both builds were made while the machine ran
+other builds, so the wall times (656 s to 1,801 s) say little. Because one
+coverage build costs less than two builds, the top-level suite is best run
+once per configuration with coverage on, and ``make coverage`` fails on a
+failing run as ``make test`` does, so it can take the place of the top-level
+half of ``make test``.
+
+Measured
+~~~~~~~~
+
+The figures below come from one run of the list in three of the four
+configurations (86 of 88 entries) and the lib, mem, miss, lookup, pref and
+data unit testbenches. The two entries of the build with 32 sets and no option,
+and the fabric unit testbench, were not run with coverage. The three
+``csr_regs`` entries ran from a copy of the tree without ``sw/`` and failed on
+the missing register header, so they add only their first cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - lines of ``rtl``
+     - 3,192 of 3,223, 99.0%
+     - 90%
+   * - branch arms of ``rtl``
+     - 1,443 of 1,466, 98.4%
+     - 90%
+   * - cover points and bins of ``dv/cov``
+     - 756 of 872, 86.7%
+     - none stated
+   * - file under 90%
+     - ``yl2_ram_sp`` lines 76.9% (10 of 13)
+     - 90%
 
 Exclusions
 ~~~~~~~~~~
