@@ -466,10 +466,13 @@ from the back-invalidation, which replaces the array copy whichever arrives
 first. An entry is ready to write when it holds its data and, for an entry that
 waits for a release, after ``ms_wb_release_valid``. A ready entry takes the
 lowest free write slot, whose index is the AWID, and its two W beats follow
-the AW in issue order. Entries wait for a slot in round-robin order. The entry
-and its slot are freed together when the B response of the slot arrives, so
-at most 16 writes are outstanding. An entry that receives no data is freed at
-its release without a write and takes no slot. A B error frees the entry like
+the AW in issue order. Entries wait for a slot in round-robin order. A slot
+is freed when its B response arrives, so at most 16 writes are outstanding.
+The line entry is freed with it, except while a read is being forwarded from
+the entry. Such an entry is freed, and ``mm_wb_freed`` pulses, once the
+forward has read its second beat, because a victim reserved in the entry at
+once would overwrite the beat still to be forwarded. An entry that receives
+no data is freed at its release without a write and takes no slot. A B error frees the entry like
 any other B and is reported on ``mm_err_*``. At most one entry is freed per
 cycle, and ``mm_wb_freed_idx`` names it, so the bank can tell when the B
 response of a given writeback has arrived.
@@ -1380,8 +1383,10 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
      - measured at 0.27 fills per cycle
    * - T0 lookups
      - 0.425 misses, 0.425 L1 evictions and a few prefetches, 0.88 per
-       cycle before replays, so replays of parked requests must stay under
-       0.1 per cycle
+       cycle before replays. The remaining 0.12 must hold the replays of
+       parked requests and the cycles in which the completion write queue
+       holds T0 (full, or drained after its head waited four cycles), which
+       are not yet measured
      - 1 per cycle
      - 0.84 to 0.90 per cycle, of which about 0.3 were replays of misses
        parked for a writeback entry
@@ -1411,9 +1416,9 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
      - 1 per cycle each
      -
    * - miss entries
-     - allocation to retirement 71 cycles (AR 2, first R 62, second beat 1,
-       retirement 6 after the completion write), 30 in use on average, which
-       leaves no margin
+     - allocation to retirement 71 cycles as measured (AR handshake 2 after
+       allocation, first R beat 62 after the AR handshake, second beat 1,
+       retirement 6 after it), 30 in use on average, which leaves no margin
      - 32
      - 19.0 to 19.2 on average, 32 peak, 71 cycles to retirement
    * - writeback line entries

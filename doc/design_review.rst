@@ -3,7 +3,9 @@ Design review
 
 The microarchitecture was reviewed before design work for faults that can be
 shown with a concrete case: operations that meet on one line or resource, full
-queues, errors, resets and the budgets. A second review covered the fixes. The
+queues, errors, resets and the budgets. A second review covered the fixes. A
+third review covered the 32-entry writeback buffer behind 16 write slots, the
+flush and scrub progress rules and the budget table of the streaming target. The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -136,3 +138,55 @@ issues.
        allowed, and the last in-service way of a set is never taken out of use.
      - ``part_classes``, ``part_retire`` (known issue, a miss to a set
        with every tag word broken takes no line)
+   * - A line entry is freed at its B while a read is being forwarded from
+       it. The second beat waits behind a direct R beat, a dirty victim takes
+       the freed entry in the next cycle, and the forward reads the new
+       victim's data.
+     - high
+     - The slot is freed at B, and the line entry only once the forward has
+       read its second beat (the RTL already held it, the plan now says so).
+     - the mem testbench forwards 436 reads between the last W beat and B;
+       no directed case puts B between the two forwarded beats (listed)
+   * - Back-to-back maintenance operations take the service lookups first, so
+       the scrub gets about one lookup in 16 to 20 cycles and loses ticks at
+       the minimum interval, against its stated share.
+     - medium
+     - The interface states that the walk and scrub shares and bounds do not
+       hold while a maintenance operation waits for its lookups.
+     - none yet (listed): scrub at the minimum interval under traffic with
+       back-to-back maintenance
+   * - The scrub bound leaves out lookups that wait, so a set with two
+       uncorrectable state words needs 38 counted cycles against 36.
+     - medium
+     - The bound adds 8 cycles for every lookup that waits, as the checker
+       already counted.
+     - ``a_scrub_set_bound`` in every run; no directed case with two
+       uncorrectable state words in one set
+   * - The T0 budget gives all of its 0.12 margin to replays, while the
+       completion write queue also holds T0 when full or draining.
+     - medium
+     - The budget row names both. The T0 hold cycles are not yet printed by
+       the bank monitor (listed).
+     - ``perf_stream`` (known issue, R busy below target)
+   * - The scrub carry does not say whether the set in progress counts, or
+       what happens to a tick in the cycle a set starts.
+     - low
+     - The interface states both.
+     - ``scrub_rate``, ``scrub_rate_traffic``
+   * - The flush and scrub bounds count internal cycles that no port shows.
+     - low
+     - The interface says so, and the bounds are asserted inside the bank.
+     - ``a_flush_set_bound`` and ``a_scrub_set_bound`` in every run,
+       ``flush_hot_set``
+   * - The miss-entry budget's 71 cycles do not say from which handshake the
+       read latency counts.
+     - low
+     - The row gives each interval and its start.
+     - ``perf_stream``
+   * - Releasing a miss entry when its completion enters the write queue
+       leaves the retirement pulse with two sources in one cycle and does not
+       say that a queued completion of a reused index is never adoptable.
+     - low
+     - Early release was built, failed ``io_random`` with stale reads and was
+       withdrawn, so the plan keeps retirement after the completion write.
+     - ``io_random``

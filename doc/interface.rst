@@ -984,7 +984,9 @@ changes a line's coherence state.
 
 Every ``SCRUB_INTERVAL`` cycles the bank's count of sets due is increased by
 one. A set that falls due while another set is being scrubbed is carried,
-up to 15 sets, and a tick that finds 15 sets carried is lost. The bank
+up to 15 sets, and a tick that finds 15 sets carried is lost. The count
+excludes the set being scrubbed, and a tick in a cycle in which a set starts
+is taken by that set and is never lost. The bank
 scrubs due sets back to back. It needs one lookup per valid way of the set,
 at least one, and the lookup that reads the last way also ends the set. The
 scrub gets a lookup in at least one of every two cycles in which the bank's
@@ -993,12 +995,18 @@ walk is running.
 
 A due set is therefore scrubbed within 36 cycles in which the lookup pipeline
 can take a lookup (68 during a flush-all), counted from the cycle in which its
-scrub starts, plus 8 such cycles for every lookup repeated after a corrected
-tag or state error. Cycles in which a scrub lookup waits for the maintenance
+scrub starts, plus 8 such cycles for every lookup that waits or is repeated
+after a corrected tag or state error. Cycles in which a scrub lookup waits for the maintenance
 entry after an uncorrectable state error are not counted. The programmed rate
 is kept, with at most 15 sets carried, whenever the pipeline can take a lookup
 in at least 36 of every ``SCRUB_INTERVAL`` cycles, or 68 during a flush-all.
 Sets already due when ``SCRUB_CTRL`` is cleared are still scrubbed.
+
+While a maintenance operation of ``MNT_CMD`` waits for its lookups,
+maintenance takes the service lookups first, and the shares and bounds of
+the flush walk and the scrub above do not hold. The flush and scrub bounds
+count cycles that the ports do not show, so they are asserted inside each
+bank by the tag pipeline checker rather than at the ports.
 
 The lookup pipeline of a bank can take a lookup in every cycle except those
 in which the data array of the bank holds it because a sub-bank queue is
