@@ -114,7 +114,8 @@ mutants-top:
 	MUTANT_OUT=$(abspath $(BUILD))/mutants-top bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
 # The top-level list and the unit testbenches run with coverage on, side by side, and fail the
-# target as in make test. The report fails it too when a run left no coverage data.
+# target as in make test. The report fails it too when a run left no coverage data. A unit
+# testbench that passed here on a clean tree is a baseline for make mutants, as in make test.
 COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_UNITS ?= $(UNIT_SCRIPTS)
@@ -124,11 +125,15 @@ COVERAGE_UNIT_DIRS := $(foreach script,$(COVERAGE_UNITS),$(COVERAGE_BUILD)/unit_
 
 coverage:
 	@mkdir -p $(COVERAGE_BUILD); \
+	tree=$$(git status --porcelain -- rtl dv 2> /dev/null | grep -q . && echo modified || \
+	  git rev-parse --verify -q HEAD 2> /dev/null || echo unknown); \
 	( COVERAGE=1 BUILD_JOBS=$(COVERAGE_JOBS) JOBS=$(COVERAGE_JOBS) bash $(TOP_SCRIPT) $(COVERAGE_BUILD) \
 	    > $(COVERAGE_BUILD)/top.log 2>&1; echo $$? > $(COVERAGE_BUILD)/top.status ) & \
 	for script in $(COVERAGE_UNITS); do \
 	  dir=$(COVERAGE_BUILD)/unit_$$(basename $$(dirname $$script)); \
 	  COVERAGE=1 bash $$script $$dir > $$dir.log 2>&1; echo $$? > $$dir.status; \
+	  cp $$dir.status $(BUILD)/$$(basename $$(dirname $$script)).status; \
+	  echo $$tree > $(BUILD)/$$(basename $$(dirname $$script)).revision; \
 	done; \
 	wait; \
 	failed=0; \

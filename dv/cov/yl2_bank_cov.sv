@@ -48,11 +48,11 @@ module yl2_bank_cov (
     input [ 5:0] ms_retire_idx,
     input        mm_wb_avail,
     input        tp_wb_alloc_t3,
-    input [ 3:0] mm_wb_free_idx,
+    input [ 4:0] mm_wb_free_idx,
     input        dt_wb_valid,
-    input [ 3:0] dt_wb_idx,
+    input [ 4:0] dt_wb_idx,
     input        sn_wb_valid,
-    input [ 3:0] sn_wb_idx,
+    input [ 4:0] sn_wb_idx,
     input        mm_wb_freed,
 
     input       cs_mnt_valid,
@@ -428,12 +428,12 @@ module yl2_bank_cov (
 
   // design review case: the array copy and the L1 copy of a victim reach its writeback entry in
   // either order
-  logic [15:0] wb_array_seen;
-  logic [15:0] wb_snoop_seen;
+  logic [31:0] wb_array_seen;
+  logic [31:0] wb_snoop_seen;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_array_seen <= 16'd0;
-      wb_snoop_seen <= 16'd0;
+      wb_array_seen <= 32'd0;
+      wb_snoop_seen <= 32'd0;
     end else begin
       if (dt_wb_valid) wb_array_seen[dt_wb_idx] <= 1'b1;
       if (sn_wb_valid) wb_snoop_seen[sn_wb_idx] <= 1'b1;
