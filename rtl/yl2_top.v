@@ -419,19 +419,33 @@ module yl2_top #(
       wire pf_req_valid;
       wire [YL2_ADDR_W-1:0] pf_req_addr;
 
-      // The request channel enters through a two-entry buffer, so core_req_ready
-      // is a flop output. Without it the crossbar arbitration made each core's
+      // The request channel enters through two-entry buffers, so core_req_ready
+      // is a flop output. Without them the crossbar arbitration made each core's
       // ready a combinational function of every other core's request inputs.
+      // Evictions have their own buffer, so an accepted eviction never waits behind a
+      // request that waits for a credit of its bank.
       localparam REQ_BUF_W = YL2_OPC_W + YL2_ADDR_W + YL2_AMO_W + YL2_DATA_W + YL2_STRB_W + 4;
-      wire req_buf_push = init_done_q && core_req_valid[c];
+      localparam EVICT_BUF_W = YL2_OPC_W + YL2_ADDR_W + YL2_DATA_W + 2;
+      wire [YL2_OPC_W-1:0] core_opcode = core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W];
+      wire core_is_evict = (core_opcode == YL2_OPC_EVICT_CLEAN) ||
+          (core_opcode == YL2_OPC_EVICT_DIRTY);
+      wire req_buf_push = core_req_valid[c] && core_req_ready[c] && !core_is_evict;
       wire req_buf_ready;
       wire req_buf_valid;
       wire req_buf_pop;
       wire [REQ_BUF_W-1:0] req_buf_in;
       wire [REQ_BUF_W-1:0] req_buf_out;
       wire [1:0] unused_req_buf_count;
+      wire evict_buf_push = core_req_valid[c] && core_req_ready[c] && core_is_evict;
+      wire evict_buf_ready;
+      wire evict_buf_valid;
+      wire evict_buf_pop;
+      wire [EVICT_BUF_W-1:0] evict_buf_in;
+      wire [EVICT_BUF_W-1:0] evict_buf_out;
+      wire [1:0] unused_evict_buf_count;
 
-      assign core_req_ready[c] = init_done_q && req_buf_ready;
+      // ready needs room in both, because it may not depend on the opcode
+      assign core_req_ready[c] = init_done_q && req_buf_ready && evict_buf_ready;
       assign req_buf_in = {
         core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W],
         core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W],
@@ -459,6 +473,29 @@ module yl2_top #(
           .count    (unused_req_buf_count)
       );
 
+      assign evict_buf_in = {
+        core_opcode,
+        core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W],
+        core_req_data[c*YL2_DATA_W+:YL2_DATA_W],
+        core_req_poison[c],
+        core_req_last[c]
+      };
+
+      yl2_fifo #(
+          .WIDTH(EVICT_BUF_W),
+          .DEPTH(2)
+      ) u_evict_buf (
+          .clk      (clk),
+          .rst_n    (rst_sync_n),
+          .in_valid (evict_buf_push),
+          .in_ready (evict_buf_ready),
+          .in_data  (evict_buf_in),
+          .out_valid(evict_buf_valid),
+          .out_ready(evict_buf_pop),
+          .out_data (evict_buf_out),
+          .count    (unused_evict_buf_count)
+      );
+
       yl2_cport #(
           .SRC(c)
       ) u_cport (
@@ -476,6 +513,13 @@ module yl2_top #(
           .core_req_mask     (req_buf_out[2+:YL2_STRB_W]),
           .core_req_poison   (req_buf_out[1]),
           .core_req_last     (req_buf_out[0]),
+          .core_evict_valid  (evict_buf_valid),
+          .core_evict_ready  (evict_buf_pop),
+          .core_evict_opcode (evict_buf_out[EVICT_BUF_W-1-:YL2_OPC_W]),
+          .core_evict_addr   (evict_buf_out[EVICT_BUF_W-1-YL2_OPC_W-:YL2_ADDR_W]),
+          .core_evict_data   (evict_buf_out[2+:YL2_DATA_W]),
+          .core_evict_poison (evict_buf_out[1]),
+          .core_evict_last   (evict_buf_out[0]),
           .core_snp_valid    (core_snp_valid[c]),
           .core_snp_ready    (core_snp_ready[c]),
           .core_snp_opcode   (core_snp_opcode[c]),

@@ -6,6 +6,11 @@ module yl2_cport_sva (
     input logic         core_req_ready,
     input logic [  3:0] core_req_opcode,
     input logic [ 47:0] core_req_addr,
+    input logic         core_evict_valid,
+    input logic         core_evict_ready,
+    input logic [  3:0] core_evict_opcode,
+    input logic [ 47:0] core_evict_addr,
+    input logic         core_evict_last,
     input logic         core_snp_valid,
     input logic         core_snp_ready,
     input logic         core_snp_opcode,
@@ -37,6 +42,10 @@ module yl2_cport_sva (
     input logic [  3:0] req_avail,
     input logic         cp_evict_valid,
     input logic         xb_evict_ready,
+    input logic [  1:0] cp_evict_bank,
+    input logic [ 61:0] cp_evict_hdr,
+    input logic         evict_first_q,
+    input logic [  3:0] evict_avail,
     input logic [  3:0] xb_snp_valid,
     input logic [  3:0] xb_gntd_valid,
     input logic [  3:0] xb_gntn_valid,
@@ -54,6 +63,9 @@ module yl2_cport_sva (
   localparam int GNTD_BEATS = 8;
   localparam int GNTN_SLOTS = 4;
   localparam int SNP_SLOTS = 2;
+  localparam int CORES = 8;
+  // every other core's eviction of two beats goes first once, plus one gap cycle each
+  localparam int EVICT_WAIT = 3 * (CORES - 1);
   localparam logic [3:0] OPC_READ_SHARED = 4'd0;
   localparam logic [3:0] OPC_READ_UNIQUE = 4'd1;
   localparam logic [3:0] OPC_EVICT_CLEAN = 4'd3;
@@ -126,8 +138,26 @@ module yl2_cport_sva (
   ack_ready_after_init :
   assert property (core_ack_ready == init_done);
   request_reaches_crossbar :
-  assert property (core_req_valid && core_req_ready |->
-      (cp_req_valid && xb_req_ready) || (cp_evict_valid && xb_evict_ready));
+  assert property (core_req_valid && core_req_ready |-> cp_req_valid && xb_req_ready);
+  no_eviction_on_request_lane :
+  assert property (core_req_valid |->
+      core_req_opcode != OPC_EVICT_CLEAN && core_req_opcode != OPC_EVICT_DIRTY);
+
+  // evictions sink past any waiting request
+  only_evictions_on_eviction_lane :
+  assert property (core_evict_valid |->
+      core_evict_opcode == OPC_EVICT_CLEAN || core_evict_opcode == OPC_EVICT_DIRTY);
+  eviction_reaches_crossbar :
+  assert property (core_evict_valid && core_evict_ready |-> cp_evict_valid && xb_evict_ready);
+  eviction_fields :
+  assert property (cp_evict_valid |-> cp_evict_hdr[47:0] == core_evict_addr &&
+      cp_evict_hdr[51:48] == core_evict_opcode && cp_evict_bank == core_evict_addr[7:6]);
+  eviction_offered_with_credit :
+  assert property (init_done && core_evict_valid && (!evict_first_q ||
+      evict_avail[core_evict_addr[7:6]]) |-> cp_evict_valid);
+  eviction_sinks_with_credit :
+  assert property (init_done && core_evict_valid && (!evict_first_q ||
+      evict_avail[core_evict_addr[7:6]]) |-> ##[0:EVICT_WAIT] core_evict_ready);
 
   // outputs hold until taken
   snoop_held :

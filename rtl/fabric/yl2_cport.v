@@ -15,6 +15,13 @@ module yl2_cport #(
     core_req_mask,
     core_req_poison,
     core_req_last,
+    core_evict_valid,
+    core_evict_ready,
+    core_evict_opcode,
+    core_evict_addr,
+    core_evict_data,
+    core_evict_poison,
+    core_evict_last,
     core_snp_valid,
     core_snp_ready,
     core_snp_opcode,
@@ -106,6 +113,15 @@ module yl2_cport #(
   input [YL2_STRB_W-1:0] core_req_mask;
   input core_req_poison;
   input core_req_last;
+
+  // core evictions, split from the request channel ahead of the port
+  input core_evict_valid;
+  output core_evict_ready;
+  input [YL2_OPC_W-1:0] core_evict_opcode;
+  input [YL2_ADDR_W-1:0] core_evict_addr;
+  input [YL2_DATA_W-1:0] core_evict_data;
+  input core_evict_poison;
+  input core_evict_last;
 
   // core snoop channel
   output core_snp_valid;
@@ -208,32 +224,35 @@ module yl2_cport #(
   reg [YL2_LINE_W-1:0] window_line_q[0:YL2_ACK_WINDOW-1];
   wire window_full = &window_valid_q;
 
-  // request and eviction lanes
-  wire req_is_evict = (core_req_opcode == YL2_OPC_EVICT_CLEAN) ||
-      (core_req_opcode == YL2_OPC_EVICT_DIRTY);
+  // request lane
   wire [YL2_BANK_W-1:0] req_bank = core_req_addr[YL2_OFFSET_W+:YL2_BANK_W];
   reg req_first_q;
 
   // only the first beat of a message needs a credit
-  wire req_credit_ok = !req_first_q || (req_is_evict ? evict_avail[req_bank] : req_avail[req_bank]);
+  wire req_credit_ok = !req_first_q || req_avail[req_bank];
   wire req_transfer = core_req_valid && core_req_ready;
 
   // prefetch on the request lane, offered only while no demand request waits
-  wire demand_waiting = core_req_valid && !req_is_evict;
   wire [YL2_BANK_W-1:0] pf_bank = pf_req_addr[YL2_OFFSET_W+:YL2_BANK_W];
   wire [YL2_LINE_W-1:0] pf_line = pf_req_addr[YL2_ADDR_W-1:YL2_OFFSET_W];
 
   // A prefetch the crossbar does not take at once is withdrawn, so a demand request arriving
   // next never waits behind it. The crossbar allows this for prefetches only.
-  wire pf_on_lane = init_done && pf_req_valid && req_first_q && !demand_waiting && req_avail[pf_bank];
+  wire pf_on_lane = init_done && pf_req_valid && req_first_q && !core_req_valid && req_avail[pf_bank];
 
   assign cp_pf_ready = pf_on_lane && xb_req_ready;
 
-  assign cp_req_valid = pf_on_lane ||
-      (init_done && core_req_valid && !req_is_evict && req_credit_ok);
-  assign cp_evict_valid = init_done && core_req_valid && req_is_evict && req_credit_ok;
-  assign core_req_ready = init_done && req_credit_ok &&
-      (req_is_evict ? xb_evict_ready : (xb_req_ready && !pf_on_lane));
+  assign cp_req_valid = pf_on_lane || (init_done && core_req_valid && req_credit_ok);
+  assign core_req_ready = init_done && req_credit_ok && xb_req_ready && !pf_on_lane;
+
+  // eviction lane, never behind a request
+  wire [YL2_BANK_W-1:0] evict_bank = core_evict_addr[YL2_OFFSET_W+:YL2_BANK_W];
+  reg evict_first_q;
+  wire evict_credit_ok = !evict_first_q || evict_avail[evict_bank];
+  wire evict_transfer = core_evict_valid && core_evict_ready;
+
+  assign cp_evict_valid = init_done && core_evict_valid && evict_credit_ok;
+  assign core_evict_ready = init_done && evict_credit_ok && xb_evict_ready;
 
   // training on accepted reads
   assign cp_train_valid = req_transfer && req_first_q &&
@@ -242,9 +261,11 @@ module yl2_cport #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_first_q <= 1'b1;
-    end else if (req_transfer) begin
-      req_first_q <= core_req_last;
+      req_first_q   <= 1'b1;
+      evict_first_q <= 1'b1;
+    end else begin
+      if (req_transfer) req_first_q <= core_req_last;
+      if (evict_transfer) evict_first_q <= core_evict_last;
     end
   end
 
@@ -270,11 +291,20 @@ module yl2_cport #(
   assign cp_req_mask = pf_on_lane ? {YL2_STRB_W{1'b0}} : core_req_mask;
   assign cp_req_poison = !pf_on_lane && core_req_poison;
   assign cp_req_last = pf_on_lane || core_req_last;
-  assign cp_evict_bank = req_bank;
-  assign cp_evict_hdr = req_hdr;
-  assign cp_evict_data = core_req_data;
-  assign cp_evict_poison = core_req_poison;
-  assign cp_evict_last = core_req_last;
+
+  wire [YL2_REQ_HDR_W-1:0] evict_hdr;
+  assign evict_hdr[YL2_REQ_ADDR_LSB+:YL2_ADDR_W] = core_evict_addr;
+  assign evict_hdr[YL2_REQ_OPC_LSB+:YL2_OPC_W] = core_evict_opcode;
+  assign evict_hdr[YL2_REQ_AMO_LSB+:YL2_AMO_W] = {YL2_AMO_W{1'b0}};
+  assign evict_hdr[YL2_REQ_SIZE64_BIT] = 1'b0;
+  assign evict_hdr[YL2_REQ_TWO_BEATS_BIT] = 1'b0;
+  assign evict_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W] = SRC_ID;
+
+  assign cp_evict_bank = evict_bank;
+  assign cp_evict_hdr = evict_hdr;
+  assign cp_evict_data = core_evict_data;
+  assign cp_evict_poison = core_evict_poison;
+  assign cp_evict_last = core_evict_last;
 
   // snoop response lane, no credit
   assign cp_srsp_valid = init_done && core_srsp_valid;
@@ -331,9 +361,9 @@ module yl2_cport #(
       wire gntn_record_hit;
 
       // credits held for the bank
-      assign req_take[b] = (req_transfer && req_first_q && !req_is_evict && (req_bank == BANK_ID)) ||
+      assign req_take[b] = (req_transfer && req_first_q && (req_bank == BANK_ID)) ||
           (cp_pf_ready && (pf_bank == BANK_ID));
-      assign evict_take[b] = req_transfer && req_first_q && req_is_evict && (req_bank == BANK_ID);
+      assign evict_take[b] = evict_transfer && evict_first_q && (evict_bank == BANK_ID);
 
       yl2_credit #(
           .MAX(YL2_REQ_SLOTS)
