@@ -62,7 +62,7 @@ Units
      - role
    * - ``yl2_top``
      - block
-     - ports, parameters, reset synchronizer, a two-entry request buffer per core, wiring
+     - ports, parameters, reset synchronizer, request and eviction buffers per core, wiring
    * - ``yl2_cport``
      - core
      - core handshakes, per-bank credits, grant and snoop merge, acknowledge window
@@ -161,6 +161,28 @@ per-bank buffers through one register stage. A destination merges its four
 per-bank buffers round robin into its single grant channel and single snoop
 channel. Message headers follow the layouts in ``yl2_defs.vh``
 (``YL2_REQ_*``, ``YL2_RSP_*``, ``YL2_SNP_*``, ``YL2_GNT_*``).
+
+Request lane
+~~~~~~~~~~~~
+
+A core's request channel is split by opcode at ``yl2_top`` into a request
+buffer of two beats and an eviction buffer of two beats, so a dirty eviction
+fits whole. ``core_req_ready`` is the AND of both buffers' not-full flops,
+because it may not depend on the opcode. The cport drives the request lane
+from the request buffer and the eviction lane from the eviction buffer, each
+with its own credits per bank and its own first-beat flag. An eviction
+therefore never waits for a request credit, and a request that waits for its
+bank (all four slots held by parked requests, for example) stops only later
+requests. Within each buffer the order is kept, so one core's requests reach
+every bank in issue order, and so do its evictions. An eviction can overtake
+an earlier request of the same core. That request is always to another line
+(rule 1 of the L1 rules), so the overtaking changes no outcome.
+
+An eviction with its credit in hand is taken by the crossbar within 21 cycles,
+because the eviction lane of a bank serves every other core at most once (two
+beats and a gap cycle) before it. The bank reserves two eviction slots per
+core and returns a credit when the lookup frees the slot, so evictions sink
+whatever the request slots hold. The checker of the cport asserts the bound.
 
 Grant and snoop order
 ~~~~~~~~~~~~~~~~~~~~~

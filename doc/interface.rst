@@ -424,6 +424,13 @@ Rules that bind an L1
    grant acknowledgement for every grant of S or E, after it has installed the
    line, and for no other grant.
 
+The L2 keeps requests and evictions apart from the moment it accepts them. An
+eviction accepted on the request channel is never held behind an earlier
+request of the same core, even one that waits for a full bank, so it always
+reaches its bank and is granted. ``core_req_ready`` is low while the core's
+two-message request buffer or its two-beat eviction buffer is full, whatever
+the message on the channel.
+
 Snoop responses
 ~~~~~~~~~~~~~~~
 
@@ -614,6 +621,10 @@ grant table.
        the order of their arrival at the bank once the line is filled.
    * - requests of one source to different lines
      - order free. A later request may be granted first.
+   * - a request and a later eviction of one core
+     - order free. The eviction may be looked up first. Rule 1 keeps both to
+       different lines. Requests of one core keep their order up to the bank,
+       and so do its evictions.
    * - maintenance and scrub against traffic
      - a maintenance operation on a line waits for requests already acting on
        the line, and later requests wait for it.

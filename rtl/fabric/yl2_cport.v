@@ -19,6 +19,9 @@ module yl2_cport #(
     core_evict_ready,
     core_evict_opcode,
     core_evict_addr,
+    core_evict_amo_op,
+    core_evict_amo_size,
+    core_evict_two_beats,
     core_evict_data,
     core_evict_poison,
     core_evict_last,
@@ -119,6 +122,9 @@ module yl2_cport #(
   output core_evict_ready;
   input [YL2_OPC_W-1:0] core_evict_opcode;
   input [YL2_ADDR_W-1:0] core_evict_addr;
+  input [YL2_AMO_W-1:0] core_evict_amo_op;
+  input core_evict_amo_size;
+  input core_evict_two_beats;
   input [YL2_DATA_W-1:0] core_evict_data;
   input core_evict_poison;
   input core_evict_last;
@@ -295,9 +301,9 @@ module yl2_cport #(
   wire [YL2_REQ_HDR_W-1:0] evict_hdr;
   assign evict_hdr[YL2_REQ_ADDR_LSB+:YL2_ADDR_W] = core_evict_addr;
   assign evict_hdr[YL2_REQ_OPC_LSB+:YL2_OPC_W] = core_evict_opcode;
-  assign evict_hdr[YL2_REQ_AMO_LSB+:YL2_AMO_W] = {YL2_AMO_W{1'b0}};
-  assign evict_hdr[YL2_REQ_SIZE64_BIT] = 1'b0;
-  assign evict_hdr[YL2_REQ_TWO_BEATS_BIT] = 1'b0;
+  assign evict_hdr[YL2_REQ_AMO_LSB+:YL2_AMO_W] = core_evict_amo_op;
+  assign evict_hdr[YL2_REQ_SIZE64_BIT] = core_evict_amo_size;
+  assign evict_hdr[YL2_REQ_TWO_BEATS_BIT] = core_evict_two_beats;
   assign evict_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W] = SRC_ID;
 
   assign cp_evict_bank = evict_bank;
