@@ -390,7 +390,7 @@ bind yl2_cport yl2_lane_perf u_yl2_lane_perf (
     .rst_n(rst_n),
     .init_done(init_done),
     .req_valid(core_req_valid),
-    .req_evict(req_is_evict),
+    .req_evict(1'b0),
     .req_first(req_first_q),
     .req_bank(req_bank),
     .req_avail(req_avail)
