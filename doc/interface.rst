@@ -428,8 +428,8 @@ The L2 keeps requests and evictions apart from the moment it accepts them. An
 eviction accepted on the request channel is never held behind an earlier
 request of the same core, even one that waits for a full bank, so it always
 reaches its bank and is granted. ``core_req_ready`` is low while the core's
-two-message request buffer or its two-beat eviction buffer is full, whatever
-the message on the channel.
+request buffer or its eviction buffer (two beats each) is full, whatever the
+message on the channel.
 
 Snoop responses
 ~~~~~~~~~~~~~~~
