@@ -419,19 +419,33 @@ module yl2_top #(
       wire pf_req_valid;
       wire [YL2_ADDR_W-1:0] pf_req_addr;
 
-      // The request channel enters through a two-entry buffer, so core_req_ready
-      // is a flop output. Without it the crossbar arbitration made each core's
+      // The request channel enters through two-entry buffers, so core_req_ready
+      // is a flop output. Without them the crossbar arbitration made each core's
       // ready a combinational function of every other core's request inputs.
+      // Evictions have their own buffer, so an accepted eviction never waits behind a
+      // request that waits for a credit of its bank.
       localparam REQ_BUF_W = YL2_OPC_W + YL2_ADDR_W + YL2_AMO_W + YL2_DATA_W + YL2_STRB_W + 4;
-      wire req_buf_push = init_done_q && core_req_valid[c];
+      localparam EVICT_BUF_W = YL2_OPC_W + YL2_ADDR_W + YL2_AMO_W + YL2_DATA_W + 4;
+      wire [YL2_OPC_W-1:0] core_opcode = core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W];
+      wire core_is_evict = (core_opcode == YL2_OPC_EVICT_CLEAN) ||
+          (core_opcode == YL2_OPC_EVICT_DIRTY);
+      wire req_buf_push = core_req_valid[c] && core_req_ready[c] && !core_is_evict;
       wire req_buf_ready;
       wire req_buf_valid;
       wire req_buf_pop;
       wire [REQ_BUF_W-1:0] req_buf_in;
       wire [REQ_BUF_W-1:0] req_buf_out;
       wire [1:0] unused_req_buf_count;
+      wire evict_buf_push = core_req_valid[c] && core_req_ready[c] && core_is_evict;
+      wire evict_buf_ready;
+      wire evict_buf_valid;
+      wire evict_buf_pop;
+      wire [EVICT_BUF_W-1:0] evict_buf_in;
+      wire [EVICT_BUF_W-1:0] evict_buf_out;
+      wire [1:0] unused_evict_buf_count;
 
-      assign core_req_ready[c] = init_done_q && req_buf_ready;
+      // ready needs room in both, because it may not depend on the opcode
+      assign core_req_ready[c] = init_done_q && req_buf_ready && evict_buf_ready;
       assign req_buf_in = {
         core_req_opcode[c*YL2_OPC_W+:YL2_OPC_W],
         core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W],
@@ -459,89 +473,125 @@ module yl2_top #(
           .count    (unused_req_buf_count)
       );
 
+      assign evict_buf_in = {
+        core_opcode,
+        core_req_addr[c*YL2_ADDR_W+:YL2_ADDR_W],
+        core_req_amo_op[c*YL2_AMO_W+:YL2_AMO_W],
+        core_req_amo_size[c],
+        core_req_two_beats[c],
+        core_req_data[c*YL2_DATA_W+:YL2_DATA_W],
+        core_req_poison[c],
+        core_req_last[c]
+      };
+
+      yl2_fifo #(
+          .WIDTH(EVICT_BUF_W),
+          .DEPTH(2)
+      ) u_evict_buf (
+          .clk      (clk),
+          .rst_n    (rst_sync_n),
+          .in_valid (evict_buf_push),
+          .in_ready (evict_buf_ready),
+          .in_data  (evict_buf_in),
+          .out_valid(evict_buf_valid),
+          .out_ready(evict_buf_pop),
+          .out_data (evict_buf_out),
+          .count    (unused_evict_buf_count)
+      );
+
       yl2_cport #(
           .SRC(c)
       ) u_cport (
-          .clk               (clk),
-          .rst_n             (rst_sync_n),
-          .init_done         (init_done_q),
-          .core_req_valid    (req_buf_valid),
-          .core_req_ready    (req_buf_pop),
-          .core_req_opcode   (req_buf_out[REQ_BUF_W-1-:YL2_OPC_W]),
-          .core_req_addr     (req_buf_out[REQ_BUF_W-1-YL2_OPC_W-:YL2_ADDR_W]),
-          .core_req_amo_op   (req_buf_out[YL2_DATA_W+YL2_STRB_W+4+:YL2_AMO_W]),
-          .core_req_amo_size (req_buf_out[YL2_DATA_W+YL2_STRB_W+3]),
-          .core_req_two_beats(req_buf_out[YL2_DATA_W+YL2_STRB_W+2]),
-          .core_req_data     (req_buf_out[YL2_STRB_W+2+:YL2_DATA_W]),
-          .core_req_mask     (req_buf_out[2+:YL2_STRB_W]),
-          .core_req_poison   (req_buf_out[1]),
-          .core_req_last     (req_buf_out[0]),
-          .core_snp_valid    (core_snp_valid[c]),
-          .core_snp_ready    (core_snp_ready[c]),
-          .core_snp_opcode   (core_snp_opcode[c]),
-          .core_snp_line     (core_snp_line[c*YL2_LINE_W+:YL2_LINE_W]),
-          .core_srsp_valid   (core_srsp_valid[c]),
-          .core_srsp_ready   (core_srsp_ready[c]),
-          .core_srsp_line    (core_srsp_line[c*YL2_LINE_W+:YL2_LINE_W]),
-          .core_srsp_state   (core_srsp_state[c]),
-          .core_srsp_has_data(core_srsp_has_data[c]),
-          .core_srsp_data    (core_srsp_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .core_srsp_poison  (core_srsp_poison[c]),
-          .core_srsp_last    (core_srsp_last[c]),
-          .core_gnt_valid    (core_gnt_valid[c]),
-          .core_gnt_ready    (core_gnt_ready[c]),
-          .core_gnt_line     (core_gnt_line[c*YL2_LINE_W+:YL2_LINE_W]),
-          .core_gnt_opcode   (core_gnt_opcode[c*YL2_OPC_W+:YL2_OPC_W]),
-          .core_gnt_state    (core_gnt_state[c*YL2_STATE_W+:YL2_STATE_W]),
-          .core_gnt_has_data (core_gnt_has_data[c]),
-          .core_gnt_error    (core_gnt_error[c]),
-          .core_gnt_data     (core_gnt_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .core_gnt_poison   (core_gnt_poison[c]),
-          .core_gnt_last     (core_gnt_last[c]),
-          .core_ack_valid    (core_ack_valid[c]),
-          .core_ack_ready    (core_ack_ready[c]),
-          .core_ack_line     (core_ack_line[c*YL2_LINE_W+:YL2_LINE_W]),
-          .cp_req_valid      (cp_req_valid[c]),
-          .xb_req_ready      (xb_src_req_ready[c]),
-          .cp_req_bank       (cp_req_bank[c*YL2_BANK_W+:YL2_BANK_W]),
-          .cp_req_hdr        (cp_req_hdr[c*YL2_REQ_HDR_W+:YL2_REQ_HDR_W]),
-          .cp_req_data       (cp_req_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .cp_req_mask       (cp_req_mask[c*YL2_STRB_W+:YL2_STRB_W]),
-          .cp_req_poison     (cp_req_poison[c]),
-          .cp_req_last       (cp_req_last[c]),
-          .cp_evict_valid    (cp_evict_valid[c]),
-          .xb_evict_ready    (xb_src_evict_ready[c]),
-          .cp_evict_bank     (cp_evict_bank[c*YL2_BANK_W+:YL2_BANK_W]),
-          .cp_evict_hdr      (cp_evict_hdr[c*YL2_REQ_HDR_W+:YL2_REQ_HDR_W]),
-          .cp_evict_data     (cp_evict_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .cp_evict_poison   (cp_evict_poison[c]),
-          .cp_evict_last     (cp_evict_last[c]),
-          .cp_srsp_valid     (cp_srsp_valid[c]),
-          .xb_srsp_ready     (xb_src_srsp_ready[c]),
-          .cp_srsp_bank      (cp_srsp_bank[c*YL2_BANK_W+:YL2_BANK_W]),
-          .cp_srsp_hdr       (cp_srsp_hdr[c*YL2_RSP_HDR_W+:YL2_RSP_HDR_W]),
-          .cp_srsp_data      (cp_srsp_data[c*YL2_DATA_W+:YL2_DATA_W]),
-          .cp_srsp_poison    (cp_srsp_poison[c]),
-          .cp_srsp_last      (cp_srsp_last[c]),
-          .xb_req_credit     (xb_src_req_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .xb_evict_credit   (xb_src_evict_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .xb_snp_valid      (xb_dst_snp_valid[c*YL2_BANKS+:YL2_BANKS]),
-          .xb_snp_hdr        (xb_dst_snp_hdr),
-          .xb_gntd_valid     (xb_dst_gntd_valid[c*YL2_BANKS+:YL2_BANKS]),
-          .xb_gntd_hdr       (xb_dst_gntd_hdr),
-          .xb_gntd_data      (xb_dst_gntd_data),
-          .xb_gntd_poison    (xb_dst_gntd_poison),
-          .xb_gntd_last      (xb_dst_gntd_last),
-          .xb_gntn_valid     (xb_dst_gntn_valid[c*YL2_BANKS+:YL2_BANKS]),
-          .xb_gntn_hdr       (xb_dst_gntn_hdr),
-          .cp_snp_credit     (cp_snp_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .cp_gntd_credit    (cp_gntd_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .cp_gntn_credit    (cp_gntn_credit[c*YL2_BANKS+:YL2_BANKS]),
-          .cp_train_valid    (cp_train_valid),
-          .cp_train_addr     (cp_train_addr),
-          .pf_req_valid      (pf_req_valid),
-          .pf_req_addr       (pf_req_addr),
-          .cp_pf_ready       (cp_pf_ready)
+          .clk                 (clk),
+          .rst_n               (rst_sync_n),
+          .init_done           (init_done_q),
+          .core_req_valid      (req_buf_valid),
+          .core_req_ready      (req_buf_pop),
+          .core_req_opcode     (req_buf_out[REQ_BUF_W-1-:YL2_OPC_W]),
+          .core_req_addr       (req_buf_out[REQ_BUF_W-1-YL2_OPC_W-:YL2_ADDR_W]),
+          .core_req_amo_op     (req_buf_out[YL2_DATA_W+YL2_STRB_W+4+:YL2_AMO_W]),
+          .core_req_amo_size   (req_buf_out[YL2_DATA_W+YL2_STRB_W+3]),
+          .core_req_two_beats  (req_buf_out[YL2_DATA_W+YL2_STRB_W+2]),
+          .core_req_data       (req_buf_out[YL2_STRB_W+2+:YL2_DATA_W]),
+          .core_req_mask       (req_buf_out[2+:YL2_STRB_W]),
+          .core_req_poison     (req_buf_out[1]),
+          .core_req_last       (req_buf_out[0]),
+          .core_evict_valid    (evict_buf_valid),
+          .core_evict_ready    (evict_buf_pop),
+          .core_evict_opcode   (evict_buf_out[EVICT_BUF_W-1-:YL2_OPC_W]),
+          .core_evict_addr     (evict_buf_out[EVICT_BUF_W-1-YL2_OPC_W-:YL2_ADDR_W]),
+          .core_evict_amo_op   (evict_buf_out[YL2_DATA_W+4+:YL2_AMO_W]),
+          .core_evict_amo_size (evict_buf_out[YL2_DATA_W+3]),
+          .core_evict_two_beats(evict_buf_out[YL2_DATA_W+2]),
+          .core_evict_data     (evict_buf_out[2+:YL2_DATA_W]),
+          .core_evict_poison   (evict_buf_out[1]),
+          .core_evict_last     (evict_buf_out[0]),
+          .core_snp_valid      (core_snp_valid[c]),
+          .core_snp_ready      (core_snp_ready[c]),
+          .core_snp_opcode     (core_snp_opcode[c]),
+          .core_snp_line       (core_snp_line[c*YL2_LINE_W+:YL2_LINE_W]),
+          .core_srsp_valid     (core_srsp_valid[c]),
+          .core_srsp_ready     (core_srsp_ready[c]),
+          .core_srsp_line      (core_srsp_line[c*YL2_LINE_W+:YL2_LINE_W]),
+          .core_srsp_state     (core_srsp_state[c]),
+          .core_srsp_has_data  (core_srsp_has_data[c]),
+          .core_srsp_data      (core_srsp_data[c*YL2_DATA_W+:YL2_DATA_W]),
+          .core_srsp_poison    (core_srsp_poison[c]),
+          .core_srsp_last      (core_srsp_last[c]),
+          .core_gnt_valid      (core_gnt_valid[c]),
+          .core_gnt_ready      (core_gnt_ready[c]),
+          .core_gnt_line       (core_gnt_line[c*YL2_LINE_W+:YL2_LINE_W]),
+          .core_gnt_opcode     (core_gnt_opcode[c*YL2_OPC_W+:YL2_OPC_W]),
+          .core_gnt_state      (core_gnt_state[c*YL2_STATE_W+:YL2_STATE_W]),
+          .core_gnt_has_data   (core_gnt_has_data[c]),
+          .core_gnt_error      (core_gnt_error[c]),
+          .core_gnt_data       (core_gnt_data[c*YL2_DATA_W+:YL2_DATA_W]),
+          .core_gnt_poison     (core_gnt_poison[c]),
+          .core_gnt_last       (core_gnt_last[c]),
+          .core_ack_valid      (core_ack_valid[c]),
+          .core_ack_ready      (core_ack_ready[c]),
+          .core_ack_line       (core_ack_line[c*YL2_LINE_W+:YL2_LINE_W]),
+          .cp_req_valid        (cp_req_valid[c]),
+          .xb_req_ready        (xb_src_req_ready[c]),
+          .cp_req_bank         (cp_req_bank[c*YL2_BANK_W+:YL2_BANK_W]),
+          .cp_req_hdr          (cp_req_hdr[c*YL2_REQ_HDR_W+:YL2_REQ_HDR_W]),
+          .cp_req_data         (cp_req_data[c*YL2_DATA_W+:YL2_DATA_W]),
+          .cp_req_mask         (cp_req_mask[c*YL2_STRB_W+:YL2_STRB_W]),
+          .cp_req_poison       (cp_req_poison[c]),
+          .cp_req_last         (cp_req_last[c]),
+          .cp_evict_valid      (cp_evict_valid[c]),
+          .xb_evict_ready      (xb_src_evict_ready[c]),
+          .cp_evict_bank       (cp_evict_bank[c*YL2_BANK_W+:YL2_BANK_W]),
+          .cp_evict_hdr        (cp_evict_hdr[c*YL2_REQ_HDR_W+:YL2_REQ_HDR_W]),
+          .cp_evict_data       (cp_evict_data[c*YL2_DATA_W+:YL2_DATA_W]),
+          .cp_evict_poison     (cp_evict_poison[c]),
+          .cp_evict_last       (cp_evict_last[c]),
+          .cp_srsp_valid       (cp_srsp_valid[c]),
+          .xb_srsp_ready       (xb_src_srsp_ready[c]),
+          .cp_srsp_bank        (cp_srsp_bank[c*YL2_BANK_W+:YL2_BANK_W]),
+          .cp_srsp_hdr         (cp_srsp_hdr[c*YL2_RSP_HDR_W+:YL2_RSP_HDR_W]),
+          .cp_srsp_data        (cp_srsp_data[c*YL2_DATA_W+:YL2_DATA_W]),
+          .cp_srsp_poison      (cp_srsp_poison[c]),
+          .cp_srsp_last        (cp_srsp_last[c]),
+          .xb_req_credit       (xb_src_req_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .xb_evict_credit     (xb_src_evict_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .xb_snp_valid        (xb_dst_snp_valid[c*YL2_BANKS+:YL2_BANKS]),
+          .xb_snp_hdr          (xb_dst_snp_hdr),
+          .xb_gntd_valid       (xb_dst_gntd_valid[c*YL2_BANKS+:YL2_BANKS]),
+          .xb_gntd_hdr         (xb_dst_gntd_hdr),
+          .xb_gntd_data        (xb_dst_gntd_data),
+          .xb_gntd_poison      (xb_dst_gntd_poison),
+          .xb_gntd_last        (xb_dst_gntd_last),
+          .xb_gntn_valid       (xb_dst_gntn_valid[c*YL2_BANKS+:YL2_BANKS]),
+          .xb_gntn_hdr         (xb_dst_gntn_hdr),
+          .cp_snp_credit       (cp_snp_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .cp_gntd_credit      (cp_gntd_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .cp_gntn_credit      (cp_gntn_credit[c*YL2_BANKS+:YL2_BANKS]),
+          .cp_train_valid      (cp_train_valid),
+          .cp_train_addr       (cp_train_addr),
+          .pf_req_valid        (pf_req_valid),
+          .pf_req_addr         (pf_req_addr),
+          .cp_pf_ready         (cp_pf_ready)
       );
 
       // prefetcher, or idle prefetch inputs when left out
