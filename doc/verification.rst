@@ -126,8 +126,10 @@ I/O write order
 The harness stands in for ``yl2_iop_issue``: it takes line requests in any
 cycle while it holds fewer than 16 write lines and grants them in any order.
 The AXI master holds AW until taken. Bursts, IDs, strobes and B ready are
-free. A shadow of the write table takes the k-th AW into entry k modulo 8 and
-counts W beats in AW order. Whenever B is valid, the transaction in the B
+free. A shadow of the write table follows the entry that ``yl2_iop_table``
+assigns at AW (``aw_index``) and keeps an AW order of its own, the rank of each
+open transaction among the open ones. W beats are counted against the oldest
+open transaction that has not been walked. Whenever B is valid, the transaction in the B
 output flops is open, carries the B's ID, has had all its beats walked and all
 its lines granted, and no older open transaction has the same ID. An AW is
 never taken into an entry that is still open.

@@ -18,6 +18,7 @@ setundef -anyseq
 [files]
 yl2_iop_order_formal.sv
 ../../rtl/include/yl2_defs.vh
+../../rtl/include/yl2_iop_func.vh
 ../../rtl/iop/yl2_iop_wr.v
 ../../rtl/iop/yl2_iop_table.v
 ../../rtl/iop/yl2_iop_check.v

@@ -91,30 +91,55 @@ module yl2_iop_order_formal (
     end
   end
 
-  // shadow of the transactions in AW order, entry k taking the k-th AW modulo eight
+  // shadow of the transactions, kept at the entry the table assigns at AW
   wire aw_transfer = s_axi_awvalid && s_axi_awready;
   wire w_transfer = s_axi_wvalid && s_axi_wready;
   wire b_transfer = s_axi_bvalid && s_axi_bready;
   wire wq_pop = wq_valid && wq_ready;
+  wire [2:0] aw_txn = u_wr.aw_index;
   wire line_queued = u_wr.w_push;
-  wire [2:0] line_queued_txn = u_wr.walk_index;
+  wire [2:0] line_queued_txn = u_wr.walk_index_q;
   wire [2:0] answered = u_wr.b_txn_q;
 
-  reg [3:0] aw_count_q;
-  reg [2:0] w_txn_q;
   reg [8:0] w_left_q;
   reg w_busy_q;
   reg [7:0] open_q;
   reg [7:0] walked_q;
   reg [3:0] id_q[0:7];
   reg [7:0] len_q[0:7];
-  reg [3:0] seq_q[0:7];
+  reg [2:0] rank_q[0:7];
   reg [6:0] queued_q[0:7];
   reg [6:0] issued_q[0:7];
-
-  wire [2:0] aw_txn = aw_count_q[2:0];
   integer k;
-  wire [8:0] w_beats = w_busy_q ? w_left_q : {1'b0, len_q[w_txn_q]} + 9'd1;
+  integer j;
+
+  // AW order as a rank among open writes, 0 for the oldest
+  reg [3:0] open_count;
+  reg [3:0] kept_count;
+  always @(*) begin
+    open_count = 4'd0;
+    kept_count = 4'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      open_count = open_count + {3'd0, open_q[k]};
+      kept_count = kept_count + {3'd0, open_q[k] && !(b_transfer && answered == k)};
+    end
+  end
+
+  // W goes to the oldest open write not yet walked
+  reg w_pending;
+  reg [2:0] w_txn;
+  always @(*) begin
+    w_pending = 1'b0;
+    w_txn = 3'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (open_q[k] && !walked_q[k] && (!w_pending || rank_q[k] < rank_q[w_txn])) begin
+        w_pending = 1'b1;
+        w_txn = k[2:0];
+      end
+    end
+  end
+
+  wire [8:0] w_beats = w_busy_q ? w_left_q : {1'b0, len_q[w_txn]} + 9'd1;
   wire w_done = w_transfer && w_beats == 9'd1;
 
   // the issue stage holds at most 16 write lines and grants only lines it holds
@@ -128,41 +153,39 @@ module yl2_iop_order_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_count_q <= 4'd0;
-      w_txn_q    <= 3'd0;
-      w_left_q   <= 9'd0;
-      w_busy_q   <= 1'b0;
-      open_q     <= 8'd0;
-      walked_q   <= 8'd0;
+      w_left_q <= 9'd0;
+      w_busy_q <= 1'b0;
+      open_q   <= 8'd0;
+      walked_q <= 8'd0;
       for (k = 0; k < 8; k = k + 1) begin
+        rank_q[k]   <= 3'd0;
         queued_q[k] <= 7'd0;
         issued_q[k] <= 7'd0;
       end
     end else begin
-      if (aw_transfer) begin
-        aw_count_q      <= aw_count_q + 4'd1;
-        open_q[aw_txn]  <= 1'b1;
-        walked_q[aw_txn] <= 1'b0;
-        queued_q[aw_txn] <= 7'd0;
-        issued_q[aw_txn] <= 7'd0;
-      end
       if (w_transfer) begin
         w_busy_q <= !w_done;
         w_left_q <= w_beats - 9'd1;
-        if (w_done) begin
-          walked_q[w_txn_q] <= 1'b1;
-          w_txn_q <= w_txn_q + 3'd1;
-        end
+        if (w_done) walked_q[w_txn] <= 1'b1;
+      end
+      if (b_transfer) open_q[answered] <= 1'b0;
+      if (aw_transfer) begin
+        open_q[aw_txn]   <= 1'b1;
+        walked_q[aw_txn] <= 1'b0;
       end
       for (k = 0; k < 8; k = k + 1) begin
-        if (!(aw_transfer && aw_txn == k)) begin
+        if (aw_transfer && aw_txn == k) begin
+          rank_q[k]   <= kept_count[2:0];
+          queued_q[k] <= 7'd0;
+          issued_q[k] <= 7'd0;
+        end else begin
+          if (b_transfer && rank_q[k] > rank_q[answered]) rank_q[k] <= rank_q[k] - 3'd1;
           queued_q[k] <= queued_q[k] + {6'd0, line_queued && line_queued_txn == k} -
               {6'd0, wq_pop && wq_txn == k};
           issued_q[k] <= issued_q[k] + {6'd0, wq_pop && wq_txn == k} -
               {6'd0, done_valid && done_txn == k};
         end
       end
-      if (b_transfer) open_q[answered] <= 1'b0;
     end
   end
 
@@ -170,7 +193,6 @@ module yl2_iop_order_formal (
     if (aw_transfer) begin
       id_q[aw_txn]  <= s_axi_awid;
       len_q[aw_txn] <= s_axi_awlen;
-      seq_q[aw_txn] <= aw_count_q;
     end
   end
 
@@ -179,8 +201,7 @@ module yl2_iop_order_formal (
   always @(*) begin
     older_same_id = 1'b0;
     for (k = 0; k < 8; k = k + 1) begin
-      if (k != answered && open_q[k] && id_q[k] == s_axi_bid &&
-          (seq_q[answered] - seq_q[k]) <= 4'd8 && seq_q[answered] != seq_q[k])
+      if (k != answered && open_q[k] && id_q[k] == s_axi_bid && rank_q[k] < rank_q[answered])
         older_same_id = 1'b1;
     end
   end
@@ -189,11 +210,6 @@ module yl2_iop_order_formal (
       issued_q[answered] == 7'd0;
 
   // induction helpers: the shadow agrees with the table, the walk and the write queue
-  wire [3:0] tail = u_wr.tail;
-  wire [3:0] head = u_wr.head_q;
-  wire [3:0] walk = u_wr.walk_q;
-  wire [3:0] open_span = tail - head;
-  wire [3:0] walk_span = walk - head;
   wire [1:0] wq_count = u_wr.u_wq_fifo.count_q;
   wire wq_read_ptr = u_wr.u_wq_fifo.read_ptr;
   wire [2:0] wq_head_txn = u_wr.u_wq_fifo.storage[wq_read_ptr][2:0];
@@ -201,14 +217,14 @@ module yl2_iop_order_formal (
   reg [17:0] shadow_differs;
   reg [6:0] queued_sum;
   reg [6:0] queued_in_fifo;
-  reg [3:0] offset;
-  reg [3:0] age;
+  reg [7:0] table_older;
   always @(*) begin
     shadow_differs = 18'd0;
     queued_sum = 7'd0;
-    if (aw_count_q != tail || w_txn_q != walk[2:0] || w_busy_q != u_wr.w_mid_q) shadow_differs[0] = 1'b1;
+    if (u_wr.walk_valid_q != w_pending || (w_pending && u_wr.walk_index_q != w_txn) ||
+        w_busy_q != u_wr.w_mid_q || (w_busy_q && !w_pending))
+      shadow_differs[0] = 1'b1;
     if (w_busy_q && w_left_q != {1'b0, u_wr.w_left_q} + 9'd1) shadow_differs[1] = 1'b1;
-    if (open_span > 4'd8 || walk_span > open_span) shadow_differs[2] = 1'b1;
     if (u_wr.u_wq_fifo.nonempty_q != (wq_count != 2'd0) || u_wr.u_wq_fifo.full_q != (wq_count == 2'd2) ||
         (u_wr.u_wq_fifo.write_ptr != wq_read_ptr) != (wq_count == 2'd1) || wq_count > 2'd2)
       shadow_differs[3] = 1'b1;
@@ -216,28 +232,32 @@ module yl2_iop_order_formal (
                           id_q[answered] == s_axi_bid))
       shadow_differs[4] = 1'b1;
     for (k = 0; k < 8; k = k + 1) begin
-      offset = {1'b0, k[2:0] - head[2:0]};
-      age = {1'b0, tail[2:0] - k[2:0] - 3'd1} + 4'd1;
       queued_in_fifo = {6'd0, wq_count != 2'd0 && wq_head_txn == k} +
           {6'd0, wq_count == 2'd2 && wq_tail_txn == k};
       queued_sum = queued_sum + queued_q[k];
+      table_older = u_wr.u_table.older_q[k];
       if (queued_q[k] > 7'd2 || issued_q[k] > 7'd16) shadow_differs[16] = 1'b1;
       if (!open_q[k] && (queued_q[k] != 7'd0 || issued_q[k] != 7'd0)) shadow_differs[16] = 1'b1;
-      if (open_q[k] != u_wr.txn_open_q[k]) shadow_differs[5] = 1'b1;
-      if (open_q[k] && offset >= open_span) shadow_differs[6] = 1'b1;
-      if (offset >= walk_span && offset < open_span && !open_q[k]) shadow_differs[7] = 1'b1;
+      if (open_q[k] != u_wr.txn_valid[k]) shadow_differs[5] = 1'b1;
       if (open_q[k]) begin
+        if ({1'b0, rank_q[k]} >= open_count) shadow_differs[2] = 1'b1;
+        if (table_older[k]) shadow_differs[6] = 1'b1;
+        for (j = 0; j < 8; j = j + 1) begin
+          if (j != k && open_q[j]) begin
+            if (rank_q[j] == rank_q[k]) shadow_differs[2] = 1'b1;
+            if (table_older[j] != (rank_q[j] < rank_q[k])) shadow_differs[6] = 1'b1;
+            if (walked_q[j] && !walked_q[k] && !(rank_q[j] < rank_q[k])) shadow_differs[7] = 1'b1;
+          end
+        end
         if (id_q[k] != u_wr.u_table.id_q[k] || len_q[k] != u_wr.u_table.len_q[k]) shadow_differs[8] = 1'b1;
-        if (walked_q[k] != u_wr.txn_walked_q[k] || walked_q[k] != (offset < walk_span))
-          shadow_differs[9] = 1'b1;
+        if (walked_q[k] != u_wr.txn_walked_q[k]) shadow_differs[9] = 1'b1;
         if (queued_q[k] + issued_q[k] != u_wr.txn_pending_q[k]) shadow_differs[10] = 1'b1;
         if (queued_q[k] != queued_in_fifo) shadow_differs[11] = 1'b1;
-        if (seq_q[k][2:0] != k[2:0] || aw_count_q - seq_q[k] != age) shadow_differs[12] = 1'b1;
         if (u_wr.txn_answered_q[k] && !(s_axi_bvalid && answered == k)) shadow_differs[13] = 1'b1;
         if (u_wr.txn_answered_q[k] && !(walked_q[k] && queued_q[k] == 7'd0 && issued_q[k] == 7'd0))
           shadow_differs[14] = 1'b1;
         if (!walked_q[k] && (u_wr.txn_answered_q[k] || queued_q[k] != 7'd0 || issued_q[k] != 7'd0) &&
-            !(k == w_txn_q))
+            !(k == w_txn))
           shadow_differs[15] = 1'b1;
       end
     end
