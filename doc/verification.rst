@@ -15,10 +15,9 @@ unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
 Data buses are tied off, since no property depends on them.
 
 The times in the table are wall times of one ``make formal`` run on a shared
-eight-core machine with a load average of about 20. That run took 612 s of
-wall time and 434 CPU-seconds, against an aim of five minutes on two cores.
-The I/O order proof set the run's length, and took 364 s and 391 s in two
-earlier runs of the same harness.
+eight-core machine with a load average of about 14. That run took 177 s of
+wall time, against an aim of five minutes on two cores. The I/O order proof
+uses bitwuzla because yices did not finish its induction step within 900 s.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -39,35 +38,35 @@ the unit testbenches named below and in every top-level test.
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
-     - 122
+     - 69
    * - ``xbar_credit:response``
      - snoop, grant-with-data and grant credits of core 0 are neither lost nor
        duplicated
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
-     - 79
+     - 24
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
-     - 13
+     - 10
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
-     - smtbmc yices, k-induction of depth 3
+     - smtbmc bitwuzla, k-induction of depth 3
      - complete
-     - 612
+     - 86
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
      - smtbmc boolector
      - bounded, 10 cycles from reset
-     - 277
+     - 153
 
 Credits
 ~~~~~~~
@@ -127,12 +126,13 @@ The harness stands in for ``yl2_iop_issue``: it takes line requests in any
 cycle while it holds fewer than 16 write lines and grants them in any order.
 The AXI master holds AW until taken. Bursts, IDs, strobes and B ready are
 free. A shadow of the write table follows the entry that ``yl2_iop_table``
-assigns at AW (``aw_index``) and keeps an AW order of its own, the rank of each
-open transaction among the open ones. W beats are counted against the oldest
-open transaction that has not been walked. Whenever B is valid, the transaction in the B
-output flops is open, carries the B's ID, has had all its beats walked and all
-its lines granted, and no older open transaction has the same ID. An AW is
-never taken into an entry that is still open.
+assigns at AW (``aw_index``) and keeps an AW order of its own, which records
+for each open transaction the open transactions taken before it. W beats are
+counted against the oldest open transaction that has not been walked. Whenever
+B is valid, the transaction in the B output flops is open, carries the B's
+ID, has had all its beats walked and all its lines granted, and no older open
+transaction has the same ID. An AW is never taken into an entry that is still
+open.
 
 The read side (R bursts of one ID in AR order) has no harness yet and is not
 proved.

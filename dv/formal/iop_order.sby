@@ -4,7 +4,7 @@ depth 3
 timeout 900
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top yl2_iop_order_formal yl2_iop_order_formal.sv yl2_iop_wr.v yl2_iop_table.v yl2_iop_check.v yl2_iop_beat.v yl2_fifo.v

@@ -107,35 +107,26 @@ module yl2_iop_order_formal (
   reg [7:0] walked_q;
   reg [3:0] id_q[0:7];
   reg [7:0] len_q[0:7];
-  reg [2:0] rank_q[0:7];
+  reg [7:0] before_q[0:7];
   reg [6:0] queued_q[0:7];
   reg [6:0] issued_q[0:7];
   integer k;
   integer j;
 
-  // AW order as a rank among open writes, 0 for the oldest
-  reg [3:0] open_count;
-  reg [3:0] kept_count;
-  always @(*) begin
-    open_count = 4'd0;
-    kept_count = 4'd0;
-    for (k = 0; k < 8; k = k + 1) begin
-      open_count = open_count + {3'd0, open_q[k]};
-      kept_count = kept_count + {3'd0, open_q[k] && !(b_transfer && answered == k)};
-    end
-  end
+  // AW order, bit j of before_q[k] set when entry j was taken before entry k
+  wire [7:0] released = b_transfer ? (8'd1 << answered) : 8'd0;
+  wire [7:0] unwalked = open_q & ~walked_q;
 
   // W goes to the oldest open write not yet walked
   reg w_pending;
   reg [2:0] w_txn;
+  reg [7:0] w_onehot;
   always @(*) begin
-    w_pending = 1'b0;
+    w_pending = |unwalked;
     w_txn = 3'd0;
     for (k = 0; k < 8; k = k + 1) begin
-      if (open_q[k] && !walked_q[k] && (!w_pending || rank_q[k] < rank_q[w_txn])) begin
-        w_pending = 1'b1;
-        w_txn = k[2:0];
-      end
+      w_onehot[k] = unwalked[k] && !(|(unwalked & before_q[k]));
+      if (w_onehot[k]) w_txn = k[2:0];
     end
   end
 
@@ -158,7 +149,7 @@ module yl2_iop_order_formal (
       open_q   <= 8'd0;
       walked_q <= 8'd0;
       for (k = 0; k < 8; k = k + 1) begin
-        rank_q[k]   <= 3'd0;
+        before_q[k] <= 8'd0;
         queued_q[k] <= 7'd0;
         issued_q[k] <= 7'd0;
       end
@@ -175,11 +166,11 @@ module yl2_iop_order_formal (
       end
       for (k = 0; k < 8; k = k + 1) begin
         if (aw_transfer && aw_txn == k) begin
-          rank_q[k]   <= kept_count[2:0];
+          before_q[k] <= open_q & ~released;
           queued_q[k] <= 7'd0;
           issued_q[k] <= 7'd0;
         end else begin
-          if (b_transfer && rank_q[k] > rank_q[answered]) rank_q[k] <= rank_q[k] - 3'd1;
+          if (aw_transfer) before_q[k][aw_txn] <= 1'b0;
           queued_q[k] <= queued_q[k] + {6'd0, line_queued && line_queued_txn == k} -
               {6'd0, wq_pop && wq_txn == k};
           issued_q[k] <= issued_q[k] + {6'd0, wq_pop && wq_txn == k} -
@@ -201,7 +192,7 @@ module yl2_iop_order_formal (
   always @(*) begin
     older_same_id = 1'b0;
     for (k = 0; k < 8; k = k + 1) begin
-      if (k != answered && open_q[k] && id_q[k] == s_axi_bid && rank_q[k] < rank_q[answered])
+      if (k != answered && open_q[k] && id_q[k] == s_axi_bid && before_q[answered][k])
         older_same_id = 1'b1;
     end
   end
@@ -218,10 +209,11 @@ module yl2_iop_order_formal (
   reg [6:0] queued_sum;
   reg [6:0] queued_in_fifo;
   reg [7:0] table_older;
+  integer i;
   always @(*) begin
     shadow_differs = 18'd0;
     queued_sum = 7'd0;
-    if (u_wr.walk_valid_q != w_pending || (w_pending && u_wr.walk_index_q != w_txn) ||
+    if (u_wr.walk_valid_q != w_pending || (w_pending && u_wr.walk_onehot != w_onehot) ||
         w_busy_q != u_wr.w_mid_q || (w_busy_q && !w_pending))
       shadow_differs[0] = 1'b1;
     if (w_busy_q && w_left_q != {1'b0, u_wr.w_left_q} + 9'd1) shadow_differs[1] = 1'b1;
@@ -240,13 +232,14 @@ module yl2_iop_order_formal (
       if (!open_q[k] && (queued_q[k] != 7'd0 || issued_q[k] != 7'd0)) shadow_differs[16] = 1'b1;
       if (open_q[k] != u_wr.txn_valid[k]) shadow_differs[5] = 1'b1;
       if (open_q[k]) begin
-        if ({1'b0, rank_q[k]} >= open_count) shadow_differs[2] = 1'b1;
-        if (table_older[k]) shadow_differs[6] = 1'b1;
+        if (before_q[k][k] || ((table_older ^ before_q[k]) & open_q) != 8'd0) shadow_differs[6] = 1'b1;
         for (j = 0; j < 8; j = j + 1) begin
           if (j != k && open_q[j]) begin
-            if (rank_q[j] == rank_q[k]) shadow_differs[2] = 1'b1;
-            if (table_older[j] != (rank_q[j] < rank_q[k])) shadow_differs[6] = 1'b1;
-            if (walked_q[j] && !walked_q[k] && !(rank_q[j] < rank_q[k])) shadow_differs[7] = 1'b1;
+            if (before_q[k][j] == before_q[j][k]) shadow_differs[2] = 1'b1;
+            if (walked_q[j] && !walked_q[k] && !before_q[k][j]) shadow_differs[7] = 1'b1;
+            for (i = 0; i < 8; i = i + 1) begin
+              if (open_q[i] && before_q[k][j] && before_q[j][i] && !before_q[k][i]) shadow_differs[2] = 1'b1;
+            end
           end
         end
         if (id_q[k] != u_wr.u_table.id_q[k] || len_q[k] != u_wr.u_table.len_q[k]) shadow_differs[8] = 1'b1;
