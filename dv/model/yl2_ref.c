@@ -848,12 +848,15 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
   if (word_equal(result, old[word])) return;
   note_overwrite(state, op_mask(atomic, word));
 
-  // The word held the old value at the Atomic's place, which a read in flight may have seen
-  // even where the writes that made it were placed only now.
+  // The word held the old value at the Atomic's place and its result right after it, which a read
+  // in flight may have seen even where the writes around it were placed only now. A write
+  // granted earlier can still lie after the Atomic, because the Atomic's grant may wait at its
+  // core port after the bank looked it up.
   saved = *state;
   next_count = group_enter(state, word, atomic, next);
   if (next_count) {
     set_current(state, &old[word], 1);
+    set_current(state, &result, 1);
     set_current(state, next, next_count);
     return;
   }
@@ -877,6 +880,7 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
           note_overwrite(state, op_mask(pending[i], word));
         }
       set_current(state, &old[word], 1);
+      set_current(state, &result, 1);
       set_current(state, next, next_count);
       return;
     }
