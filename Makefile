@@ -131,9 +131,9 @@ coverage:
 	    > $(COVERAGE_BUILD)/top.log 2>&1; echo $$? > $(COVERAGE_BUILD)/top.status ) & \
 	for script in $(COVERAGE_UNITS); do \
 	  dir=$(COVERAGE_BUILD)/unit_$$(basename $$(dirname $$script)); \
-	  COVERAGE=1 bash $$script $$dir > $$dir.log 2>&1; echo $$? > $$dir.status; \
-	  cp $$dir.status $(BUILD)/$$(basename $$(dirname $$script)).status; \
-	  echo $$tree > $(BUILD)/$$(basename $$(dirname $$script)).revision; \
+	  name=$$(basename $$(dirname $$script)); \
+	  ( COVERAGE=1 bash $$script $$dir > $$dir.log 2>&1; echo $$? > $$dir.status; \
+	    cp $$dir.status $(BUILD)/$$name.status; echo $$tree > $(BUILD)/$$name.revision ) & \
 	done; \
 	wait; \
 	failed=0; \

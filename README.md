@@ -98,18 +98,18 @@ Verilator compiles each of them once instead of inlining it at every call.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | @HITBW@ bytes per cycle | `make test`, `perf_hit_bandwidth` |
-| unloaded read hit, request accepted to first grant beat | 14 cycles | @HITLAT@ cycles | `make test`, `perf_hit_latency` |
-| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | @STREAM@ | `make test`, `perf_stream` |
-| idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | @FLUSH@ | `make test`, `flush_idle` |
-| flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | @HOTSET@ | `make test`, `flush_hot_set` |
-| I/O bursts of 4 KiB hitting in the L2 | none stated | @IOBW@ | `make test`, `io_bandwidth` |
-| demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | @PREF@ | `make test`, `pref_stride` |
-| line coverage of `rtl/` (macro models excluded) | 90% | @LINE@ | `make coverage` |
-| branch coverage of `rtl/` | 90% | @BRANCH@ | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | @COVPT@ | `make coverage` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.7 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
+| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.4% to 57.2% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
+| idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,595 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
+| flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
+| I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
+| demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,222 of 3,252 line points), top-level list alone | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.5% (1,475 of 1,498 branch arms), top-level list alone | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 760 of 872 points and bins (87.2%), top-level list alone | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | five proofs pass in 177 s on a loaded machine, four complete and one bounded at 10 cycles (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | @CI8@ | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | not yet measured on this version (19 minutes 28 seconds on the previous one, without coverage and formal) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of an earlier landing | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
@@ -149,16 +149,16 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, @KNOWN@):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 99):
 
 - `perf_stream`: the streaming target is missed after the third design
-  attempt (32 writeback lines behind 16 write slots), at @STREAM@. Retiring a
+  attempt (32 writeback lines behind 16 write slots), at 56.4% to 57.2% R busy per bank, writebacks 54.6% of reads. Retiring a
   miss entry when its completion enters the write queue was built, cut the
   lifetime from 71 to about 67 cycles and passed the unit testbenches, the
   pipeline model and its checkers, but `io_random` then returned torn and
   stale data, so it was withdrawn with its cause not found. The next steps are
   a write issue path that keeps all 16 slots busy and early retirement.
-@EXTRAKNOWN@
+
 Targets and features not yet met:
 
 - Timing at 425 MHz is not closed, and the lookup pipeline has not been
@@ -180,7 +180,7 @@ Targets and features not yet met:
   `yl2_mshr`, about 4,100 ps. The worst reg2ram path runs from `yl2_mshr`
   through `yl2_snoop` and the input queue pick to the directory tag RAM
   address. A synthesis of the RTL of the previous landing was started and
-  had not finished Yosys after @SYNTHTIME@, so it has no figures.
+  had not finished Yosys after three hours, so it has no figures.
 - `make synth` takes about three hours: Yosys 2.5 hours (slang makes one
   module per instance, so each bank is mapped four times), OpenROAD buffering
   36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB.
@@ -195,7 +195,19 @@ Targets and features not yet met:
   for lack of time. `yl2_tagpipe` and `yl2_data` are too large to route on
   these machines and must be split in the RTL. Synthesis of `yl2_mshr` did
   not finish.
-@COVKNOWN@
+- Coverage: 112 of the 872 cover points and bins of `dv/cov` were not hit by
+  the top-level list (the report of `make coverage` names each). Among them
+  are flush-all under full traffic and reset under full traffic as the cover
+  point defines full traffic (six or more cores requesting for 64 cycles),
+  the three I/O read rows of the grant table (the cover point does not yet
+  classify a ReadUncached of source 8 into them, so they cannot be hit),
+  replays after each ECC error kind, write-response errors in the error log,
+  full per-core grant buffers, three register fields and the APB errors for
+  read-only and busy registers, and the opcode bins with all eight cores as
+  sharers. About 40 cross bins that cannot occur are counted, because
+  Verilator ignores `binsof`. The figures in the table come from a run of the
+  top-level list on the merged tree before its last two testbench fixes; the
+  unit testbenches with coverage were not merged into it.
 - Formal: the retirement bound of the miss entries is not proved (a bounded
   run reached 9 of the 34 steps it needs) and is checked in simulation only.
   The proof that no two miss entries hold one line is bounded at 10 cycles
@@ -212,7 +224,8 @@ Targets and features not yet met:
   timed out on one. No rows have been drawn yet for the RTL changed since the
   last draw (the writeback slots, the flush and scrub rules, the eviction lane
   and the I/O transaction table).
-@CIKNOWN@
+- `.ci/run` has not been timed on two cores since coverage and formal joined
+  it (59 minutes 18 seconds before, against the 120-minute limit).
 
 Weaknesses found and not yet fixed:
 
