@@ -229,6 +229,16 @@ Targets and features not yet met:
 
 Weaknesses found and not yet fixed:
 
+- The lookup unit testbench fails 24 of its 36 runs when it is built with
+  `--coverage-line` and passes all of them without it. The cause, most likely
+  a race between the testbench and the design under the other evaluation
+  order, is not found, so `make coverage` runs that testbench without
+  coverage and its data is not in the report.
+- The proofs of `make formal` have a wall-clock limit of 600 s each (900 s for
+  `iop_order`). Run beside the test step on a loaded machine, `mshr_unique`
+  hit its limit and `iop_order` took 582 s against 86 s alone, so `.ci/run`
+  now runs them after the test step.
+
 - Design review, open rows (`doc/design_review.rst`): no directed case puts a
   B response between the two beats of a read forwarded from a writeback line;
   back-to-back maintenance operations take the service lookups first, so the
