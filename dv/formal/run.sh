@@ -13,7 +13,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 proofs=()
 for sby in "$root"/dv/formal/*.sby; do
   name=$(basename "$sby" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby")
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby" | awk '{ print $1 }')
   if [ -z "$tasks" ]; then
     proofs+=("$name")
   else

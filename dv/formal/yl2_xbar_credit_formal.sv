@@ -1,8 +1,12 @@
+`ifndef SOURCE
+`define SOURCE 0
+`endif
+
 module yl2_xbar_credit_formal (
     input clk,
     input rst_n,
 
-    // core 0
+    // core port of the source checked
     input core_req_valid,
     input [3:0] core_req_opcode,
     input [47:0] core_req_addr,
@@ -14,8 +18,28 @@ module yl2_xbar_credit_formal (
     input core_gnt_ready,
     input core_ack_valid,
     input [41:0] core_ack_line,
+    input core_evict_valid,
+    input [3:0] core_evict_opcode,
+    input [47:0] core_evict_addr,
+    input core_evict_two_beats,
+    input core_evict_last,
 
-    // sources 1 to 8
+    // I/O issue stage, when it is the source checked
+    input rq_valid,
+    input [41:0] rq_line,
+    input [3:0] rq_slot,
+    input wq_valid,
+    input [41:0] wq_line,
+    input [63:0] wq_mask,
+    input [2:0] wq_txn,
+    input gd_valid,
+    input [41:0] gd_line,
+    input gd_beat,
+    input gd_last,
+    input gn_valid,
+    input [41:0] gn_line,
+
+    // the other sources, which ignore their credits
     input [8:0] other_req_valid,
     input [17:0] other_req_bank,
     input [8:0] other_req_last,
@@ -41,6 +65,11 @@ module yl2_xbar_credit_formal (
 
   `include "yl2_defs.vh"
 
+  localparam SOURCE = `SOURCE;
+  localparam [3:0] SOURCE_ID = SOURCE;
+  localparam CORE = SOURCE < YL2_CORES ? SOURCE : 0;
+  localparam [7:0] CORE_BIT = SOURCE < YL2_CORES ? 8'd1 << CORE : 8'd0;
+
   reg first_cycle = 1'b1;
   always @(posedge clk) first_cycle <= 1'b0;
   always @(*) begin
@@ -48,7 +77,7 @@ module yl2_xbar_credit_formal (
     else assume (rst_n);
   end
 
-  // core 0 request channel is held until taken, both beats to one line
+  // core request channel is held until taken, both beats to one line
   reg req_wait_q;
   reg req_second_q;
   reg [3:0] req_opcode_q;
@@ -89,11 +118,52 @@ module yl2_xbar_credit_formal (
     if (!req_second_q) assume (core_req_last == !core_req_two_beats);
   end
 
+  // eviction channel, the same rules
+  reg evict_wait_q;
+  reg evict_second_q;
+  reg [3:0] evict_opcode_q;
+  reg [47:0] evict_addr_q;
+  reg evict_two_beats_q;
+  reg evict_last_q;
+  wire core_evict_ready;
+  wire core_evict_transfer = core_evict_valid && core_evict_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_wait_q   <= 1'b0;
+      evict_second_q <= 1'b0;
+    end else begin
+      evict_wait_q <= core_evict_valid && !core_evict_ready;
+      if (core_evict_transfer) evict_second_q <= !core_evict_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (core_evict_valid) begin
+      evict_opcode_q    <= core_evict_opcode;
+      evict_addr_q      <= core_evict_addr;
+      evict_two_beats_q <= core_evict_two_beats;
+      evict_last_q      <= core_evict_last;
+    end
+  end
+
+  always @(*) begin
+    if (!first_cycle && evict_wait_q) begin
+      assume (core_evict_valid);
+      assume (core_evict_opcode == evict_opcode_q && core_evict_addr == evict_addr_q &&
+              core_evict_two_beats == evict_two_beats_q && core_evict_last == evict_last_q);
+    end
+    if (!first_cycle && evict_second_q && core_evict_valid) begin
+      assume (core_evict_opcode == evict_opcode_q && core_evict_addr == evict_addr_q && core_evict_last);
+    end
+    if (!evict_second_q) assume (core_evict_last == !core_evict_two_beats);
+  end
+
 `ifdef RESPONSE_SIDE
   always @(*) assume (core_ack_line < 42'd8);
 `endif
 
-  // crossbar and core port 0
+  // crossbar and the port checked
   wire [8:0] src_req_valid;
   wire [8:0] src_req_ready;
   wire [17:0] src_req_bank;
@@ -145,12 +215,6 @@ module yl2_xbar_credit_formal (
   wire [61:0] cp_evict_hdr;
   wire cp_evict_last;
   wire cp_pf_ready;
-  wire core_snp_valid;
-  wire [41:0] core_snp_line;
-  wire core_gnt_valid;
-  wire [41:0] core_gnt_line;
-  wire core_gnt_has_data;
-  wire core_gnt_last;
   wire [3:0] cp_snp_credit;
   wire [3:0] cp_gntd_credit;
   wire [3:0] cp_gntn_credit;
@@ -158,30 +222,46 @@ module yl2_xbar_credit_formal (
   genvar s;
   genvar b;
 
-  // other sources name themselves in the header
-  assign src_req_valid = {other_req_valid[8:1], cp_req_valid};
-  assign src_req_bank = {other_req_bank[17:2], cp_req_bank};
-  assign src_req_last = {other_req_last[8:1], cp_req_last};
-  assign src_evict_valid = {other_evict_valid[7:1], cp_evict_valid};
-  assign src_evict_bank = {other_evict_bank[15:2], cp_evict_bank};
-  assign src_evict_last = {other_evict_last[7:1], cp_evict_last};
-  assign src_req_hdr[61:0] = cp_req_hdr;
-  assign src_evict_hdr[61:0] = cp_evict_hdr;
+  // the source checked drives its own lane inputs, the others name themselves in the header
   generate
-    for (s = 1; s < YL2_SRCS; s = s + 1) begin : gen_other_req
+    for (s = 0; s < YL2_SRCS; s = s + 1) begin : gen_req_source
       localparam [3:0] SRC_ID = s;
-      assign src_req_hdr[s*62+:62] = {SRC_ID, 58'd0};
+      if (s == SOURCE) begin : gen_checked
+        assign src_req_valid[s] = cp_req_valid;
+        assign src_req_bank[2*s+:2] = cp_req_bank;
+        assign src_req_last[s] = cp_req_last;
+        assign src_req_hdr[s*62+:62] = cp_req_hdr;
+      end else begin : gen_other
+        assign src_req_valid[s] = other_req_valid[s];
+        assign src_req_bank[2*s+:2] = other_req_bank[2*s+:2];
+        assign src_req_last[s] = other_req_last[s];
+        assign src_req_hdr[s*62+:62] = {SRC_ID, 58'd0};
+      end
     end
-    for (s = 1; s < YL2_CORES; s = s + 1) begin : gen_other_evict
+    for (s = 0; s < YL2_CORES; s = s + 1) begin : gen_evict_source
       localparam [3:0] SRC_ID = s;
-      assign src_evict_hdr[s*62+:62] = {SRC_ID, 58'd0};
+      if (s == SOURCE) begin : gen_checked
+        assign src_evict_valid[s] = cp_evict_valid;
+        assign src_evict_bank[2*s+:2] = cp_evict_bank;
+        assign src_evict_last[s] = cp_evict_last;
+        assign src_evict_hdr[s*62+:62] = cp_evict_hdr;
+      end else begin : gen_other
+        assign src_evict_valid[s] = other_evict_valid[s];
+        assign src_evict_bank[2*s+:2] = other_evict_bank[2*s+:2];
+        assign src_evict_last[s] = other_evict_last[s];
+        assign src_evict_hdr[s*62+:62] = {SRC_ID, 58'd0};
+      end
+    end
+
+    // only the source checked has buffers, the other destinations return nothing
+    for (s = 0; s < YL2_SRCS; s = s + 1) begin : gen_dest_credit
+      if (s < YL2_CORES) begin : gen_core
+        assign dst_snp_credit[s*4+:4] = s == SOURCE ? cp_snp_credit : 4'd0;
+      end
+      assign dst_gntd_credit[s*4+:4] = s == SOURCE ? cp_gntd_credit : 4'd0;
+      assign dst_gntn_credit[s*4+:4] = s == SOURCE ? cp_gntn_credit : 4'd0;
     end
   endgenerate
-
-  // only core 0 has buffers, the other destinations return nothing
-  assign dst_snp_credit = {28'd0, cp_snp_credit};
-  assign dst_gntd_credit = {32'd0, cp_gntd_credit};
-  assign dst_gntn_credit = {32'd0, cp_gntn_credit};
 
   yl2_xbar u_xbar (
       .clk             (clk),
@@ -255,8 +335,78 @@ module yl2_xbar_credit_formal (
       .bk_gntn_hdr     (bk_gntn_hdr)
   );
 
+`ifdef IO_PORT
+  assign core_req_ready = 1'b0;
+  assign core_evict_ready = 1'b0;
+  wire core_snp_valid = 1'b0;
+  wire [41:0] core_snp_line = 42'd0;
+  wire core_gnt_valid = 1'b0;
+  wire [41:0] core_gnt_line = 42'd0;
+  wire core_gnt_has_data = 1'b0;
+  wire core_gnt_last = 1'b0;
+
+  assign cp_evict_valid = 1'b0;
+  assign cp_evict_bank = 2'd0;
+  assign cp_evict_hdr = 62'd0;
+  assign cp_evict_last = 1'b1;
+  assign cp_snp_credit = 4'd0;
+  assign cp_gntd_credit = 4'd0;
+  assign cp_gntn_credit = 4'd0;
+
+  yl2_iop_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_valid     (rq_valid),
+      .rq_ready     (),
+      .rq_line      (rq_line),
+      .rq_slot      (rq_slot),
+      .wq_valid     (wq_valid),
+      .wq_ready     (),
+      .wq_line      (wq_line),
+      .wq_data      (512'd0),
+      .wq_mask      (wq_mask),
+      .wq_txn       (wq_txn),
+      .io_req_valid (cp_req_valid),
+      .xb_req_ready (src_req_ready[SOURCE]),
+      .io_req_bank  (cp_req_bank),
+      .io_req_hdr   (cp_req_hdr),
+      .io_req_data  (),
+      .io_req_mask  (),
+      .io_req_poison(),
+      .io_req_last  (cp_req_last),
+      .xb_req_credit(src_req_credit[SOURCE*4+:4]),
+      .gd_valid     (gd_valid),
+      .gd_line      (gd_line),
+      .gd_data      (256'd0),
+      .gd_poison    (1'b0),
+      .gd_error     (1'b0),
+      .gd_beat      (gd_beat),
+      .gd_last      (gd_last),
+      .gn_valid     (gn_valid),
+      .gn_line      (gn_line),
+      .gn_error     (1'b0),
+      .fill_valid   (),
+      .fill_slot    (),
+      .fill_beat    (),
+      .fill_data    (),
+      .fill_poison  (),
+      .fill_error   (),
+      .fail_valid   (),
+      .fail_slot    (),
+      .done_valid   (),
+      .done_txn     (),
+      .done_error   ()
+  );
+`else
+  wire core_snp_valid;
+  wire [41:0] core_snp_line;
+  wire core_gnt_valid;
+  wire [41:0] core_gnt_line;
+  wire core_gnt_has_data;
+  wire core_gnt_last;
+
   yl2_cport #(
-      .SRC(0)
+      .SRC(SOURCE)
   ) u_cport (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -272,6 +422,16 @@ module yl2_xbar_credit_formal (
       .core_req_mask     (32'd0),
       .core_req_poison   (1'b0),
       .core_req_last     (core_req_last),
+      .core_evict_valid    (core_evict_valid),
+      .core_evict_ready    (core_evict_ready),
+      .core_evict_opcode   (core_evict_opcode),
+      .core_evict_addr     (core_evict_addr),
+      .core_evict_amo_op   (4'd0),
+      .core_evict_amo_size (1'b0),
+      .core_evict_two_beats(core_evict_two_beats),
+      .core_evict_data     (256'd0),
+      .core_evict_poison   (1'b0),
+      .core_evict_last     (core_evict_last),
       .core_snp_valid    (core_snp_valid),
       .core_snp_ready    (core_snp_ready),
       .core_snp_opcode   (),
@@ -298,7 +458,7 @@ module yl2_xbar_credit_formal (
       .core_ack_ready    (),
       .core_ack_line     (core_ack_line),
       .cp_req_valid      (cp_req_valid),
-      .xb_req_ready      (src_req_ready[0]),
+      .xb_req_ready      (src_req_ready[SOURCE]),
       .cp_req_bank       (cp_req_bank),
       .cp_req_hdr        (cp_req_hdr),
       .cp_req_data       (),
@@ -306,7 +466,7 @@ module yl2_xbar_credit_formal (
       .cp_req_poison     (),
       .cp_req_last       (cp_req_last),
       .cp_evict_valid    (cp_evict_valid),
-      .xb_evict_ready    (src_evict_ready[0]),
+      .xb_evict_ready    (src_evict_ready[CORE]),
       .cp_evict_bank     (cp_evict_bank),
       .cp_evict_hdr      (cp_evict_hdr),
       .cp_evict_data     (),
@@ -319,16 +479,16 @@ module yl2_xbar_credit_formal (
       .cp_srsp_data      (),
       .cp_srsp_poison    (),
       .cp_srsp_last      (),
-      .xb_req_credit     ({src_req_credit[3], src_req_credit[2], src_req_credit[1], src_req_credit[0]}),
-      .xb_evict_credit   ({src_evict_credit[3], src_evict_credit[2], src_evict_credit[1], src_evict_credit[0]}),
-      .xb_snp_valid      (dst_snp_valid[3:0]),
+      .xb_req_credit     (src_req_credit[SOURCE*4+:4]),
+      .xb_evict_credit   (src_evict_credit[CORE*4+:4]),
+      .xb_snp_valid      (dst_snp_valid[CORE*4+:4]),
       .xb_snp_hdr        (dst_snp_hdr),
-      .xb_gntd_valid     (dst_gntd_valid[3:0]),
+      .xb_gntd_valid     (dst_gntd_valid[SOURCE*4+:4]),
       .xb_gntd_hdr       (dst_gntd_hdr),
       .xb_gntd_data      ({4 * 256{1'b0}}),
       .xb_gntd_poison    (4'd0),
       .xb_gntd_last      (dst_gntd_last),
-      .xb_gntn_valid     (dst_gntn_valid[3:0]),
+      .xb_gntn_valid     (dst_gntn_valid[SOURCE*4+:4]),
       .xb_gntn_hdr       (dst_gntn_hdr),
       .cp_snp_credit     (cp_snp_credit),
       .cp_gntd_credit    (cp_gntd_credit),
@@ -339,12 +499,13 @@ module yl2_xbar_credit_formal (
       .pf_req_addr       (pf_req_addr),
       .cp_pf_ready       (cp_pf_ready)
   );
+`endif
 
-  // first beats of core 0 at the crossbar input
+  // first beats of the source checked at the crossbar input
   reg lane_req_second_q;
   reg lane_evict_second_q;
-  wire lane_req_transfer = cp_req_valid && src_req_ready[0];
-  wire lane_evict_transfer = cp_evict_valid && src_evict_ready[0];
+  wire lane_req_transfer = cp_req_valid && src_req_ready[SOURCE];
+  wire lane_evict_transfer = cp_evict_valid && src_evict_ready[CORE];
   wire lane_req_first = lane_req_transfer && !lane_req_second_q;
   wire lane_evict_first = lane_evict_transfer && !lane_evict_second_q;
 
@@ -382,7 +543,7 @@ module yl2_xbar_credit_formal (
       reg req_sent_q;
       reg req_return_q;
       reg [3:0] req_held_q;
-      wire req_arrive = xb_req_valid[b] && !req_second_q && xb_req_hdr[b*62+58+:4] == 4'd0;
+      wire req_arrive = xb_req_valid[b] && !req_second_q && xb_req_hdr[b*62+58+:4] == SOURCE_ID;
       wire req_return = req_free[b] && req_held_q != 4'd0;
 
       // eviction lane sink
@@ -390,7 +551,7 @@ module yl2_xbar_credit_formal (
       reg evict_sent_q;
       reg evict_return_q;
       reg [3:0] evict_held_q;
-      wire evict_arrive = xb_evict_valid[b] && !evict_second_q && xb_evict_hdr[b*62+58+:4] == 4'd0;
+      wire evict_arrive = xb_evict_valid[b] && !evict_second_q && xb_evict_hdr[b*62+58+:4] == SOURCE_ID;
       wire evict_return = evict_free[b] && evict_held_q != 4'd0;
 
       always @(posedge clk or negedge rst_n) begin
@@ -415,20 +576,20 @@ module yl2_xbar_credit_formal (
         end
       end
 
-      assign bk_req_credit[b*9+:9] = {8'd0, req_return};
-      assign bk_evict_credit[b*8+:8] = {7'd0, evict_return};
+      assign bk_req_credit[b*9+:9] = {8'd0, req_return} << SOURCE;
+      assign bk_evict_credit[b*8+:8] = CORE_BIT & {8{evict_return}};
 
-      // snoops to core 0, the line naming its bank
+      // snoops to the source checked, the line naming its bank
       wire snp_avail;
       wire [1:0] snp_count;
       reg snp_sent_q;
       reg snp_return_q;
       reg [3:0] snp_held_q;
-      wire snp_arrive = dst_snp_valid[b];
+      wire snp_arrive = dst_snp_valid[CORE*4+b];
       wire snp_leave = core_snp_valid && core_snp_ready && core_snp_line[1:0] == BANK_ID;
 
       assign bk_snp_valid[b] = snp_go[b] && snp_avail;
-      assign bk_snp_targets[b*8+:8] = 8'd1;
+      assign bk_snp_targets[b*8+:8] = CORE_BIT;
       assign bk_snp_hdr[b*43+:43] = {snp_opcode[b], snp_line_high[b*40+:40], BANK_ID};
 
       yl2_credit #(
@@ -453,10 +614,10 @@ module yl2_xbar_credit_formal (
       wire [52:0] gntd_new_hdr = {
         gntd_dest[b*4+:4], 1'b0, gntd_state[b*2+:2], 4'd0, gntd_line_high[b*40+:40], BANK_ID
       };
-      wire gntd_new_core0 = gntd_dest[b*4+:4] == 4'd0;
-      wire gntd_start = gntd_go[b] && !gntd_second_q && (!gntd_new_core0 || gntd_avail);
+      wire gntd_to_source = gntd_dest[b*4+:4] == SOURCE_ID;
+      wire gntd_start = gntd_go[b] && !gntd_second_q && (!gntd_to_source || gntd_avail);
       wire gntd_end = gntd_go[b] && gntd_second_q;
-      wire gntd_arrive = dst_gntd_valid[b] && !dst_gntd_last[b];
+      wire gntd_arrive = dst_gntd_valid[SOURCE*4+b] && !dst_gntd_last[b];
       wire gntd_leave = core_gnt_valid && core_gnt_ready && core_gnt_has_data && core_gnt_last &&
           core_gnt_line[1:0] == BANK_ID;
 
@@ -480,7 +641,7 @@ module yl2_xbar_credit_formal (
       ) u_gntd_credit (
           .clk  (clk),
           .rst_n(rst_n),
-          .take (gntd_start && gntd_new_core0),
+          .take (gntd_start && gntd_to_source),
           .give (xb_gntd_credit[b*9]),
           .avail(gntd_avail),
           .count(gntd_count)
@@ -492,12 +653,12 @@ module yl2_xbar_credit_formal (
       reg gntn_sent_q;
       reg gntn_return_q;
       reg [3:0] gntn_held_q;
-      wire gntn_new_core0 = gntn_dest[b*4+:4] == 4'd0;
-      wire gntn_arrive = dst_gntn_valid[b];
+      wire gntn_to_source = gntn_dest[b*4+:4] == SOURCE_ID;
+      wire gntn_arrive = dst_gntn_valid[SOURCE*4+b];
       wire gntn_leave = core_gnt_valid && core_gnt_ready && !core_gnt_has_data &&
           core_gnt_line[1:0] == BANK_ID;
 
-      assign bk_gntn_valid[b] = gntn_go[b] && (!gntn_new_core0 || gntn_avail);
+      assign bk_gntn_valid[b] = gntn_go[b] && (!gntn_to_source || gntn_avail);
       assign bk_gntn_hdr[b*53+:53] = {
         gntn_dest[b*4+:4], 1'b0, gntn_state[b*2+:2], 4'd0, gntn_line_high[b*40+:40], BANK_ID
       };
@@ -507,7 +668,7 @@ module yl2_xbar_credit_formal (
       ) u_gntn_credit (
           .clk  (clk),
           .rst_n(rst_n),
-          .take (bk_gntn_valid[b] && gntn_new_core0),
+          .take (bk_gntn_valid[b] && gntn_to_source),
           .give (xb_gntn_credit[b*9]),
           .avail(gntn_avail),
           .count(gntn_count)
@@ -531,10 +692,10 @@ module yl2_xbar_credit_formal (
           snp_held_q   <= snp_held_q + {3'd0, snp_arrive} - {3'd0, snp_leave};
           if (gntd_start) gntd_second_q <= 1'b1;
           else if (gntd_end) gntd_second_q <= 1'b0;
-          gntd_sent_q   <= gntd_start && gntd_new_core0;
+          gntd_sent_q   <= gntd_start && gntd_to_source;
           gntd_return_q <= cp_gntd_credit[b];
           gntd_held_q   <= gntd_held_q + {3'd0, gntd_arrive} - {3'd0, gntd_leave};
-          gntn_sent_q   <= bk_gntn_valid[b] && gntn_new_core0;
+          gntn_sent_q   <= bk_gntn_valid[b] && gntn_to_source;
           gntn_return_q <= cp_gntn_credit[b];
           gntn_held_q   <= gntn_held_q + {3'd0, gntn_arrive} - {3'd0, gntn_leave};
         end
@@ -545,10 +706,16 @@ module yl2_xbar_credit_formal (
       end
 
       // credits held, in flight and in use add up to the buffer depth
-      wire [3:0] req_total = {1'b0, u_cport.gen_bank[b].u_req_credit.count_q} + {3'd0, req_sent_q} +
-          req_held_q + {3'd0, req_return_q};
-      wire [3:0] evict_total = {2'b0, u_cport.gen_bank[b].u_evict_credit.count_q} +
-          {3'd0, evict_sent_q} + evict_held_q + {3'd0, evict_return_q};
+`ifdef IO_PORT
+      wire [2:0] req_count = u_issue.gen_credit[b].u_req_credit.count_q;
+      wire [1:0] evict_count = 2'd2;
+`else
+      wire [2:0] req_count = u_cport.gen_bank[b].u_req_credit.count_q;
+      wire [1:0] evict_count = u_cport.gen_bank[b].u_evict_credit.count_q;
+`endif
+      wire [3:0] req_total = {1'b0, req_count} + {3'd0, req_sent_q} + req_held_q + {3'd0, req_return_q};
+      wire [3:0] evict_total = {2'b0, evict_count} + {3'd0, evict_sent_q} + evict_held_q +
+          {3'd0, evict_return_q};
       wire [3:0] snp_total = {2'b0, snp_count} + {3'd0, snp_sent_q} + snp_held_q + {3'd0, snp_return_q};
       wire [3:0] gntd_total = {1'b0, gntd_count} + {3'd0, gntd_sent_q} + gntd_held_q +
           {3'd0, gntd_return_q};
@@ -567,16 +734,16 @@ module yl2_xbar_credit_formal (
       wire [2:0] gntd_buf_rd = u_cport.gen_bank[b].u_gntd_buf.read_ptr;
       wire [2:0] gntd_buf_wr = u_cport.gen_bank[b].u_gntd_buf.write_ptr;
       wire gntd_mid = u_cport.gnt_mid_q && u_cport.gnt_force_select_q[b];
-      wire xbar_gntd_last = u_xbar.gen_bank[b].gntd_valid_q[0] && u_xbar.gen_bank[b].gntd_q[0];
-      wire bank_second_core0 = gntd_second_q && gntd_hdr_q[52:49] == 4'd0;
-      wire gntd_second_on_way = (bank_second_core0 && !gntd_sent_q) || xbar_gntd_last;
+      wire xbar_gntd_last = u_xbar.gen_bank[b].gntd_valid_q[SOURCE] && u_xbar.gen_bank[b].gntd_q[0];
+      wire bank_second_checked = gntd_second_q && gntd_hdr_q[52:49] == SOURCE_ID;
+      wire gntd_second_on_way = (bank_second_checked && !gntd_sent_q) || xbar_gntd_last;
       reg [15:0] helper_fails;
       integer i;
       reg [2:0] offset;
 
       always @(*) begin
         helper_fails = 16'd0;
-        if (u_xbar.gen_bank[b].snp_valid_q[0] != snp_sent_q || u_xbar.gen_bank[b].snp_credit_q[0] != snp_return_q)
+        if (u_xbar.gen_bank[b].snp_valid_q[CORE] != snp_sent_q || u_xbar.gen_bank[b].snp_credit_q[CORE] != snp_return_q)
           helper_fails[0] = 1'b1;
         if (snp_sent_q && u_xbar.gen_bank[b].snp_hdr_q[1:0] != BANK_ID) helper_fails[1] = 1'b1;
         if (snp_buf_count != snp_held_q[2:0] || snp_held_q > 4'd2 ||
@@ -588,7 +755,7 @@ module yl2_xbar_credit_formal (
           helper_fails[3] = 1'b1;
         if (snp_buf_count == 3'd2 && u_cport.gen_bank[b].u_snp_buf.storage[!snp_buf_rd][1:0] != BANK_ID)
           helper_fails[3] = 1'b1;
-        if (u_xbar.gen_bank[b].gntn_valid_q[0] != gntn_sent_q || u_xbar.gen_bank[b].gntn_credit_q[0] != gntn_return_q)
+        if (u_xbar.gen_bank[b].gntn_valid_q[SOURCE] != gntn_sent_q || u_xbar.gen_bank[b].gntn_credit_q[SOURCE] != gntn_return_q)
           helper_fails[4] = 1'b1;
         if (u_xbar.gen_bank[b].gntn_valid_q != 9'd0 && u_xbar.gen_bank[b].gntn_hdr_q[1:0] != BANK_ID)
           helper_fails[5] = 1'b1;
@@ -601,12 +768,12 @@ module yl2_xbar_credit_formal (
           if (i < gntn_buf_count && u_cport.gen_bank[b].u_gntn_buf.storage[gntn_buf_rd+i[1:0]][1:0] != BANK_ID)
             helper_fails[7] = 1'b1;
         end
-        if (gntd_sent_q != (u_xbar.gen_bank[b].gntd_valid_q[0] && !u_xbar.gen_bank[b].gntd_q[0]) ||
-            u_xbar.gen_bank[b].gntd_credit_q[0] != gntd_return_q)
+        if (gntd_sent_q != (u_xbar.gen_bank[b].gntd_valid_q[SOURCE] && !u_xbar.gen_bank[b].gntd_q[0]) ||
+            u_xbar.gen_bank[b].gntd_credit_q[SOURCE] != gntd_return_q)
           helper_fails[8] = 1'b1;
         if (u_xbar.gen_bank[b].gntd_valid_q != 9'd0 && u_xbar.gen_bank[b].gntd_q[259:258] != BANK_ID)
           helper_fails[9] = 1'b1;
-        if (gntd_sent_q && !bank_second_core0) helper_fails[10] = 1'b1;
+        if (gntd_sent_q && !bank_second_checked) helper_fails[10] = 1'b1;
         if (xbar_gntd_last && gntd_second_q) helper_fails[10] = 1'b1;
         if (gntd_buf_count + {3'd0, gntd_mid} + {3'd0, gntd_second_on_way} != {gntd_held_q[2:0], 1'b0} ||
             gntd_held_q > 4'd4 || gntd_buf_count > 4'd8 ||
@@ -628,7 +795,9 @@ module yl2_xbar_credit_formal (
         if (rst_n && !first_cycle) begin
 `ifdef REQUEST_SIDE
           req_credits_kept : assert (req_total == 4'd4 && req_held_q <= 4'd4);
+`ifndef IO_PORT
           evict_credits_kept : assert (evict_total == 4'd2 && evict_held_q <= 4'd2);
+`endif
 `endif
 `ifdef RESPONSE_SIDE
           snp_credits_kept : assert (snp_total == 4'd2 && snp_held_q <= 4'd2);

@@ -1,0 +1,29 @@
+[gold]
+read_slang -I gold/rtl/include --top yl2_mshr -G SETS=32 gold/rtl/bank/yl2_mshr.v gold/rtl/lib/yl2_rr_arb.v
+prep -top yl2_mshr
+memory_map
+opt_clean
+
+[gate]
+read_slang -I gate/rtl/include --top yl2_mshr -G SETS=32 gate/rtl/bank/yl2_mshr.v gate/rtl/lib/yl2_rr_arb.v
+prep -top yl2_mshr
+memory_map
+opt_clean
+
+[script]
+flatten
+
+# The release pick is compared as a whole. Its default index and the flag and loop index it
+# computes along the way are left unmatched, so no partition takes them as free inputs.
+[match yl2_mshr]
+gold-nomatch rls_gidx
+gold-nomatch rls_any
+gold-nomatch release_and_retire.e
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/eqy/run.sh id [build folder]
+# JOBS=n runs that many partitions at once (default 2), LIMIT is the wall-clock limit in seconds.
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+id=${1:?mutant id}
+config=$root/dv/mutants/eqy/$id.eqy
+table=$root/dv/mutants/table.tsv
+build=$(mkdir -p "${2:-$root/build/eqy}" && cd "${2:-$root/build/eqy}" && pwd)
+dir=$build/$id
+export TMPDIR=${TMPDIR:-/tmp}
+
+if [ ! -f "$config" ]; then
+  echo "FAIL $id (no $config)"
+  exit 1
+fi
+IFS=$'\t' read -r _ _ file line _ _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+if [ -z "${file:-}" ]; then
+  echo "FAIL $id (no row in $table)"
+  exit 1
+fi
+
+# gold is the working tree, gate a copy with the fault on the drawn line or the nearest that holds it
+rm -rf "$dir"
+mkdir -p "$dir/gold" "$dir/gate"
+cp -r "$root/rtl" "$dir/gold/"
+cp -r "$root/rtl" "$dir/gate/"
+if ! OLD=$old NEW=$new awk -v target="$line" '
+  { text[NR] = $0 }
+  END {
+    for (i = 1; i <= NR; i++) {
+      distance = i > target ? i - target : target - i
+      if (index(text[i], ENVIRON["OLD"]) && (!found || distance < best)) { found = i; best = distance }
+    }
+    if (!found) exit 1
+    at = index(text[found], ENVIRON["OLD"])
+    text[found] = substr(text[found], 1, at - 1) ENVIRON["NEW"] substr(text[found], at + length(ENVIRON["OLD"]))
+    for (i = 1; i <= NR; i++) print text[i] > FILENAME ".mutant"
+    print found > FILENAME ".line"
+  }' "$dir/gate/$file"; then
+  echo "FAIL $id (line gone)"
+  exit 1
+fi
+mv "$dir/gate/$file.mutant" "$dir/gate/$file"
+echo "$id: $file line $(cat "$dir/gate/$file.line")"
+diff "$dir/gold/$file" "$dir/gate/$file"
+
+start=$SECONDS
+(cd "$dir" && timeout "${LIMIT:-3600}" eqy -f -j "${JOBS:-2}" -d work "$config") >"$dir/eqy.log" 2>&1
+rc=$?
+seconds=$((SECONDS - start))
+
+# eqy writes PASS only when every partition is proved
+if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+  partitions=$(grep -c 'Successfully proved equivalence of partition' "$dir/eqy.log")
+  echo "PASS $id equivalent, $partitions partitions ($seconds s)"
+else
+  echo "FAIL $id (rc $rc, $seconds s, see $dir/eqy.log)"
+  grep -m 5 'Failed to prove\|ERROR' "$dir/eqy.log"
+  exit 1
+fi
