@@ -598,7 +598,7 @@ module yl2_xbar_credit_formal (
           .clk  (clk),
           .rst_n(rst_n),
           .take (bk_snp_valid[b]),
-          .give (xb_snp_credit[b*8]),
+          .give (xb_snp_credit[b*8+CORE]),
           .avail(snp_avail),
           .count(snp_count)
       );
@@ -642,7 +642,7 @@ module yl2_xbar_credit_formal (
           .clk  (clk),
           .rst_n(rst_n),
           .take (gntd_start && gntd_to_source),
-          .give (xb_gntd_credit[b*9]),
+          .give (xb_gntd_credit[b*9+SOURCE]),
           .avail(gntd_avail),
           .count(gntd_count)
       );
@@ -669,7 +669,7 @@ module yl2_xbar_credit_formal (
           .clk  (clk),
           .rst_n(rst_n),
           .take (bk_gntn_valid[b] && gntn_to_source),
-          .give (xb_gntn_credit[b*9]),
+          .give (xb_gntn_credit[b*9+SOURCE]),
           .avail(gntn_avail),
           .count(gntn_count)
       );

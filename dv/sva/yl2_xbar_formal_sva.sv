@@ -1,4 +1,6 @@
-module yl2_xbar_formal_sva (
+module yl2_xbar_formal_sva #(
+    parameter int IOP_EN = 1
+) (
     input logic clk,
     input logic rst_sync_n
 );
@@ -116,6 +118,38 @@ module yl2_xbar_formal_sva (
       assert property (4'(source_count) + 4'(sent_q) + held_q + 4'(return_q) == 4'd4);
     end
 
+    // request lane of the I/O port, whose credits are held by its issue stage
+    if (IOP_EN != 0) begin : gen_io
+      localparam int IO = CORES;
+      logic sent_q;
+      logic return_q;
+      logic [3:0] held_q;
+      logic [2:0] source_count;
+      logic send;
+      logic arrive;
+
+      assign send = src_req_valid[IO] && src_req_ready[IO] && !req_second_q[IO] &&
+          src_req_bank[2*IO+:2] == 2'(b);
+      assign arrive = xb_req_valid[b] && !req_lane_second_q && xb_req_hdr[b*HDR_W+SRC_LSB+:4] == 4'(IO);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sent_q   <= 1'b0;
+          return_q <= 1'b0;
+          held_q   <= '0;
+        end else begin
+          sent_q   <= send;
+          return_q <= bk_req_credit[b*SRCS+IO];
+          held_q   <= held_q + 4'(arrive) - 4'(bk_req_credit[b*SRCS+IO]);
+        end
+      end
+
+      assign source_count = gen_iop.u_iop.u_issue.gen_credit[b].u_req_credit.count_q;
+
+      io_request_credits_kept :
+      assert property (4'(source_count) + 4'(sent_q) + held_q + 4'(return_q) == 4'd4);
+    end
+
     for (genvar s = 0; s < CORES; s++) begin : gen_evict
       logic sent_q;
       logic return_q;
@@ -225,4 +259,4 @@ module yl2_xbar_formal_sva (
 
 endmodule
 
-bind yl2_top yl2_xbar_formal_sva u_xbar_formal_sva (.*);
+bind yl2_top yl2_xbar_formal_sva #(.IOP_EN(IOP_EN)) u_xbar_formal_sva (.*);
