@@ -1,9 +1,10 @@
 [options]
-mode prove
+mode bmc
+depth 12
 timeout 600
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang --top yl2_iop_read_order_formal yl2_iop_read_order_formal.sv yl2_iop_rd.v yl2_iop_table.v yl2_iop_check.v yl2_iop_beat.v yl2_fifo.v yl2_ram_1r1w.v

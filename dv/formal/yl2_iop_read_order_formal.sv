@@ -92,9 +92,10 @@ module yl2_iop_read_order_formal (
     end
   end
 
-  // Bursts are kept within four lines of one 4 KiB page, which still lets a burst cross lines
-  // and fill several reorder slots.
-  always @(*) assume (s_axi_araddr[47:8] == 40'd0 && s_axi_arlen < 8'd8);
+  // Bursts start in the low 256 bytes and are at most four beats long, which still lets a burst
+  // cross lines and take several reorder slots. Two IDs are enough for the order of one ID to
+  // meet reads of another.
+  always @(*) assume (s_axi_araddr[47:8] == 40'd0 && s_axi_arlen < 8'd4 && s_axi_arid[3:1] == 3'd0);
 
   // the issue stage answers each line requested once, with two beats or one failure
   reg [15:0] asked_q;
@@ -176,8 +177,19 @@ module yl2_iop_read_order_formal (
     end
   end
 
+  // a younger read of the ID answered is waiting, the case the order is about
+  reg younger_same_id;
+  always @(*) begin
+    younger_same_id = 1'b0;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (k != answered && open_q[k] && id_q[k] == s_axi_rid && before_q[k][answered])
+        younger_same_id = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !first_cycle) begin
+      order_exercised : cover (s_axi_rvalid && s_axi_rlast && younger_same_id);
       table_entry_free : assert (!ar_transfer || !open_q[ar_txn]);
       if (s_axi_rvalid) begin
         r_of_open_read : assert (open_q[answered] && id_q[answered] == s_axi_rid);
