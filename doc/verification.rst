@@ -71,17 +71,21 @@ the unit testbenches named below and in every top-level test.
 Credits
 ~~~~~~~
 
-The crossbar harness connects ``yl2_cport`` as source and destination 0 to
-``yl2_xbar``. Sources 1 to 8 drive the request and eviction lanes freely, each
-naming itself in the header, so they compete for every bank and can hold a
-lane locked in the middle of a message. Each bank is a model that takes the
-messages of core 0 into slots and frees a slot, returning its credit, in any
-cycle. On the response side each bank model holds the snoop, grant-with-data
-and grant credits of core 0 in a ``yl2_credit`` each and sends, in any cycle
-in which it holds a credit, a snoop, a two-beat grant with data or a grant
-without data. Grants and snoops to other destinations are sent as well. Every
-line names its bank in its low bits, so the harness can tell which bank a
-message taken by the core came from.
+The crossbar harness connects one source, the source checked, to
+``yl2_xbar``: ``yl2_cport`` with ``SRC`` set to the core's number for cores 0
+to 7, or ``yl2_iop_issue`` for source 8. The proof is repeated for every
+source, one task each (``request_core0`` to ``request_core7``,
+``request_io``, ``response_core0`` to ``response_core7``). The other sources
+drive the request and eviction lanes freely, each naming itself in the
+header and ignoring its credits, so they compete for every bank and can hold
+a lane locked in the middle of a message. Each bank is a model that takes the
+messages of the source checked into slots and frees a slot, returning its
+credit, in any cycle. On the response side each bank model holds the snoop,
+grant-with-data and grant credits of the core checked in a ``yl2_credit``
+each and sends, in any cycle in which it holds a credit, a snoop, a two-beat
+grant with data or a grant without data. Grants and snoops to other
+destinations are sent as well. Every line names its bank in its low bits, so
+the harness can tell which bank a message taken by the core came from.
 
 For every lane and bank, the credits held, the first beats on the crossbar,
 the messages in the sink's slots or buffers and the credits on their way back
@@ -89,21 +93,29 @@ add up to the sink's depth in every cycle: 4 for requests, 2 for evictions, 2
 for snoops, 4 lines for grants with data and 4 for grants without data. A
 message is counted in the core port's buffers from its arrival until the core
 takes it (its last beat for a grant with data), independently of the port's
-own credit return.
+own credit return. The I/O port has no eviction lane and is the destination
+of no snoop, and its grant buffers in ``yl2_iop_gnt`` are not covered, so
+``request_io`` checks the request lane only.
 
-The core follows the protocol: a request is held until taken, both beats of a
-message carry one address and opcode, and ``last`` marks the second beat of a
-two-beat message. Prefetch requests, snoop and grant ready, and grant
-acknowledgements are free. On the response side the high line bits take two
-values and acknowledgement lines eight, which is enough for a snoop to meet a
-grant or window entry of its own line or of another. The induction of the
-response side is closed by helper assertions that tie the buffer counts,
-pointers and stored lines to the harness's counts, and the core port's merge
-state to one chosen queue.
+In simulation the same sum is checked in two parts for the I/O port, because
+the build without the port has no issue stage to read the counters from.
+``yl2_xbar_formal_sva`` counts the credits source 8 has not got back at the
+crossbar input and checks them against the first beats on the crossbar, the
+messages in the bank's slots and the credits on their way back.
+``yl2_iop_issue_formal_sva`` checks the issue stage's counters against the
+same count at its own ports.
 
-Only core 0 is proved. The other cores use the same RTL with another ``SRC``,
-and source 8 (``yl2_iop_issue``) is covered by neither the proof nor its
-checker.
+The core follows the protocol on its request and eviction channels: a message
+is held until taken, both beats carry one address and opcode, and ``last``
+marks the second beat of a two-beat message. Prefetch requests, snoop and
+grant ready, and grant acknowledgements are free. The inputs of
+``yl2_iop_issue`` (line requests, writes and the grants that free its
+entries) are free. On the response side the high line bits take two values
+and acknowledgement lines eight, which is enough for a snoop to meet a grant
+or window entry of its own line or of another. The induction of the response
+side is closed by helper assertions that tie the buffer counts, pointers and
+stored lines to the harness's counts, and the core port's merge state to one
+chosen queue.
 
 Snoop order
 ~~~~~~~~~~~
@@ -134,8 +146,35 @@ ID, has had all its beats walked and all its lines granted, and no older open
 transaction has the same ID. An AW is never taken into an entry that is still
 open.
 
-The read side (R bursts of one ID in AR order) has no harness yet and is not
-proved.
+I/O read order
+~~~~~~~~~~~~~~
+
+``yl2_iop_rd`` is driven alone. The harness stands in for ``yl2_iop_issue``
+and answers every line request once, with two fill beats in either order or
+one failure, in any later cycle and in any order among lines. The AXI master
+holds AR until taken, and R ready is free. Bursts start in the low 256 bytes
+and are at most four beats long, so one burst can still cross lines and take
+several reorder slots, every size and burst type is allowed, and IDs take two
+values. The reorder storage is cut out of the model (its read data is free),
+because no property depends on data.
+
+A shadow of the read table follows the entry that ``yl2_iop_table`` assigns
+at AR (``ar_index``) and records for each open read the open reads taken
+before it. A read is open from AR until its last R beat is taken. Whenever R
+is valid, the read named in the R output queue (``out_txn``) is open, carries
+the R's ID, and no older open read has the same ID. An AR is never taken into
+an entry that is still open.
+
+The proof is bounded to the first 12 cycles after reset (abc bmc3). The
+cover ``order_exercised`` (the last beat of a read leaves while a younger read
+of its ID is open) is reached at step 7 with smtbmc in cover mode, which is
+not part of ``make formal``. abc pdr did not close within 600 s on a wider
+version of the harness (bursts of up to eight beats, every ID), and a bound of
+13 took more than 3 minutes on the loaded machine. The induction would
+need helper assertions that tie the shadow to the age matrix of
+``yl2_iop_table``, the walker and the three places of the R queue, as in the
+write proof, and these are not written yet.
+
 
 Miss entry lines
 ~~~~~~~~~~~~~~~~
@@ -177,6 +216,23 @@ completion write queue always ready reached only step 9 in 74 s, so it is not
 part of ``make formal``. The bound is checked in simulation by
 ``yl2_mshr_formal_sva`` and by the miss entry testbench.
 
+Mutant m16
+~~~~~~~~~~
+
+m16 sets the default of ``rls_gidx`` in ``yl2_mshr`` to all ones instead of
+zero. The default is overwritten whenever a release is pending, and the
+index is read only together with ``rls_any``. ``dv/mutants/eqy/run.sh m16``
+applies the row of the mutant table to a copy of ``rtl`` and proves the
+mutated ``yl2_mshr`` equivalent to the original with eqy, at 32 sets and the
+shipped 33 entries. Every named signal is matched and cuts the design into
+partitions, except ``rls_gidx``, ``rls_any`` and the loop index of the block
+that computes them. Left matched, ``rls_any`` would be a free input of the
+partition of ``rls_grant`` and unrelated to the requests it is derived from,
+and that partition would differ. Each partition is proved by SAT induction of
+depth 5 and, when that takes longer than 120 s (the CAM partitions), by abc
+pdr. The script fails unless eqy proves every partition. It is not part of
+``make formal`` because of its run time.
+
 Checkers in simulation
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -189,10 +245,14 @@ Checkers in simulation
      - runs in
    * - ``yl2_xbar_formal_sva``
      - ``yl2_top``
-     - credits of the request and eviction lanes of every core and bank, and
-       of the snoop and grant lanes to every core, counted at the crossbar and
-       core port boundaries
+     - credits of the request and eviction lanes of every core and bank, of
+       the request lane of the I/O port, and of the snoop and grant lanes to
+       every core, counted at the crossbar and core port boundaries
      - fabric testbench, top-level tests
+   * - ``yl2_iop_issue_formal_sva``
+     - ``yl2_iop_issue``
+     - request credits held by the I/O port against its own traffic
+     - top-level tests
    * - ``yl2_snoop_formal_sva``
      - ``yl2_snoop``
      - a snoop leaves only when no grant issued to its targets is still in the
@@ -202,6 +262,10 @@ Checkers in simulation
      - ``yl2_iop_wr``
      - B in AW order per ID, after all lines of its transaction are granted
      - I/O port testbench, top-level tests
+   * - ``yl2_iop_rd_formal_sva``
+     - ``yl2_iop_rd``
+     - R in AR order per ID
+     - top-level tests
    * - ``yl2_mshr_formal_sva``
      - ``yl2_mshr``
      - one entry per line, and the retirement bound

@@ -1,6 +1,4 @@
-module yl2_xbar_formal_sva #(
-    parameter int IOP_EN = 1
-) (
+module yl2_xbar_formal_sva (
     input logic clk,
     input logic rst_sync_n
 );
@@ -35,6 +33,7 @@ module yl2_xbar_formal_sva #(
   wire [BANKS*HDR_W-1:0] xb_evict_hdr = u_xbar.xb_evict_hdr;
   wire [BANKS-1:0] xb_evict_last = u_xbar.xb_evict_last;
   wire [BANKS*SRCS-1:0] bk_req_credit = u_xbar.bk_req_credit;
+  wire [SRCS*BANKS-1:0] src_req_credit = u_xbar.src_req_credit;
   wire [BANKS*CORES-1:0] bk_evict_credit = u_xbar.bk_evict_credit;
   wire [BANKS-1:0] bk_snp_valid = u_xbar.bk_snp_valid;
   wire [BANKS*CORES-1:0] bk_snp_targets = u_xbar.bk_snp_targets;
@@ -118,13 +117,16 @@ module yl2_xbar_formal_sva #(
       assert property (4'(source_count) + 4'(sent_q) + held_q + 4'(return_q) == 4'd4);
     end
 
-    // request lane of the I/O port, whose credits are held by its issue stage
-    if (IOP_EN != 0) begin : gen_io
+    // Request lane of the I/O port. Its credit counters are checked against the port's own
+    // traffic by yl2_iop_issue_formal_sva, so here the credits it has not got back are counted
+    // at the crossbar input instead of read from the counters, which the build without the
+    // port does not have.
+    begin : gen_io
       localparam int IO = CORES;
       logic sent_q;
       logic return_q;
       logic [3:0] held_q;
-      logic [2:0] source_count;
+      logic [3:0] outstanding_q;
       logic send;
       logic arrive;
 
@@ -134,20 +136,20 @@ module yl2_xbar_formal_sva #(
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sent_q   <= 1'b0;
-          return_q <= 1'b0;
-          held_q   <= '0;
+          sent_q        <= 1'b0;
+          return_q      <= 1'b0;
+          held_q        <= '0;
+          outstanding_q <= '0;
         end else begin
-          sent_q   <= send;
-          return_q <= bk_req_credit[b*SRCS+IO];
-          held_q   <= held_q + 4'(arrive) - 4'(bk_req_credit[b*SRCS+IO]);
+          sent_q        <= send;
+          return_q      <= bk_req_credit[b*SRCS+IO];
+          held_q        <= held_q + 4'(arrive) - 4'(bk_req_credit[b*SRCS+IO]);
+          outstanding_q <= outstanding_q + 4'(send) - 4'(src_req_credit[IO*BANKS+b]);
         end
       end
 
-      assign source_count = gen_iop.u_iop.u_issue.gen_credit[b].u_req_credit.count_q;
-
       io_request_credits_kept :
-      assert property (4'(source_count) + 4'(sent_q) + held_q + 4'(return_q) == 4'd4);
+      assert property (outstanding_q == 4'(sent_q) + held_q + 4'(return_q) && outstanding_q <= 4'd4);
     end
 
     for (genvar s = 0; s < CORES; s++) begin : gen_evict
@@ -259,4 +261,4 @@ module yl2_xbar_formal_sva #(
 
 endmodule
 
-bind yl2_top yl2_xbar_formal_sva #(.IOP_EN(IOP_EN)) u_xbar_formal_sva (.*);
+bind yl2_top yl2_xbar_formal_sva u_xbar_formal_sva (.*);

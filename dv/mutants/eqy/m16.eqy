@@ -20,9 +20,12 @@ gold-nomatch rls_gidx
 gold-nomatch rls_any
 gold-nomatch release_and_retire.e
 
+# The CAM partitions are too wide for the SAT solver of Yosys, so they go to abc pdr after 120 s,
+# which merges the identical logic of gold and gate before it searches.
 [strategy sat]
 use sat
 depth 5
+timeout 120
 
 [strategy pdr]
 use sby

@@ -212,16 +212,18 @@ Targets and features not yet met:
   run reached 9 of the 34 steps it needs) and is checked in simulation only.
   The proof that no two miss entries hold one line is bounded at 10 cycles
   from reset, for a chosen pair of entries with the tag pipeline's allocation
-  rules as assumptions. Crossbar credits are proved for core 0, and the I/O
-  port's request credits are covered by no proof. The I/O port's same-ID read
-  order has no proof.
+  rules as assumptions. The I/O port's same-ID read order is bounded at 12
+  cycles from reset (abc pdr did not close). Crossbar credits are proved for
+  every source and bank, the I/O port's request lane included, but the I/O
+  port's grant buffers are covered by no proof.
 - Mutants: the rows of the top level and `yl2_csr` (m37, m38, m43, m44) name
   top-level tests and run only under `make mutants-top`, which was not run
   this time. m37 now names `random_small` with all four options left out,
   where the memory read check killed it. m06, m02 and m36 are killed by new
   cases of the miss, lookup and fabric testbenches. m16 is the one open
-  survivor (`dv/mutants/open.txt`): eqy proved every partition it reached and
-  timed out on one. No rows have been drawn yet for the RTL changed since the
+  survivor (`dv/mutants/open.txt`). eqy now proves it equivalent
+  (`dv/mutants/eqy/run.sh m16`), so no test can kill it, and it is not waived
+  because both waiver places are taken. No rows have been drawn yet for the RTL changed since the
   last draw (the writeback slots, the flush and scrub rules, the eviction lane
   and the I/O transaction table).
 - `.ci/run` has not been timed on two cores since coverage and formal joined
