@@ -15,9 +15,10 @@ unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
 Data buses are tied off, since no property depends on them.
 
 The times in the table are wall times of one ``make formal`` run on a shared
-eight-core machine with a load average of about 14. That run took 177 s of
-wall time, against an aim of five minutes on two cores. The I/O order proof
-uses bitwuzla because yices did not finish its induction step within 900 s.
+eight-core machine with a load average of 23 to 28, beside the m16
+equivalence run. That run took 1,750 s of wall time for 21 proofs, against an aim of five minutes on two cores, so the
+aim is missed by the 17 crossbar tasks. The I/O write order proof uses
+bitwuzla because yices did not finish its induction step within 900 s.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -33,40 +34,53 @@ the unit testbenches named below and in every top-level test.
      - engine
      - result
      - time (s)
-   * - ``xbar_credit:request``
-     - request and eviction credits of core 0 are neither lost nor duplicated
+   * - ``xbar_credit:request_core0`` to ``request_core7``
+     - request and eviction credits of each core are neither lost nor
+       duplicated, one task per core
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
-     - 69
-   * - ``xbar_credit:response``
-     - snoop, grant-with-data and grant credits of core 0 are neither lost nor
-       duplicated
+     - 129 to 256 each
+   * - ``xbar_credit:request_io``
+     - request credits of the I/O port are neither lost nor duplicated
+     - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_iop_issue``, ``yl2_credit``
+     - abc pdr
+     - complete
+     - 233
+   * - ``xbar_credit:response_core0`` to ``response_core7``
+     - snoop, grant-with-data and grant credits of each core are neither lost
+       nor duplicated, one task per core
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
-     - 24
+     - 84 to 114 each
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
-     - 10
+     - 31
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc bitwuzla, k-induction of depth 3
      - complete
-     - 86
+     - 183
+   * - ``iop_read_order``
+     - R beats answer the oldest open read of their ID
+     - ``yl2_iop_rd``, ``yl2_iop_table``, ``yl2_fifo``
+     - abc bmc3
+     - bounded, 12 cycles from reset
+     - 139
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
      - smtbmc boolector
      - bounded, 10 cycles from reset
-     - 153
+     - 486
 
 Credits
 ~~~~~~~
@@ -175,7 +189,6 @@ need helper assertions that tie the shadow to the age matrix of
 ``yl2_iop_table``, the walker and the three places of the R queue, as in the
 write proof, and these are not written yet.
 
-
 Miss entry lines
 ~~~~~~~~~~~~~~~~
 
@@ -229,8 +242,8 @@ partitions, except ``rls_gidx``, ``rls_any`` and the loop index of the block
 that computes them. Left matched, ``rls_any`` would be a free input of the
 partition of ``rls_grant`` and unrelated to the requests it is derived from,
 and that partition would differ. Each partition is proved by SAT induction of
-depth 5 and, when that takes longer than 120 s (the CAM partitions), by abc
-pdr. The script fails unless eqy proves every partition. It is not part of
+depth 5 and, when that takes longer than 120 s (the partition of
+``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails unless eqy proves every partition. It is not part of
 ``make formal`` because of its run time.
 
 Checkers in simulation

@@ -108,7 +108,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,222 of 3,252 line points), top-level list alone | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.5% (1,475 of 1,498 branch arms), top-level list alone | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 760 of 872 points and bins (87.2%), top-level list alone | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | five proofs pass in 177 s on a loaded machine, four complete and one bounded at 10 cycles (`doc/verification.rst`) | `make formal` |
+| formal proofs | every proof complete or bounded with its depth | 21 proofs pass in 1,750 s on a loaded machine, 19 complete, one bounded at 12 cycles and one at 10 (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | not yet measured on this version (19 minutes 28 seconds on the previous one, without coverage and formal) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
@@ -239,7 +239,9 @@ Weaknesses found and not yet fixed:
 - The proofs of `make formal` have a wall-clock limit of 600 s each (900 s for
   `iop_order`). Run beside the test step on a loaded machine, `mshr_unique`
   hit its limit and `iop_order` took 582 s against 86 s alone, so `.ci/run`
-  now runs them after the test step.
+  now runs them after the test step. With one crossbar task per source the
+  target took 1,750 s at a load average of 23 to 28, far above the five
+  minutes it should take, and it was not timed on an idle machine.
 
 - Design review, open rows (`doc/design_review.rst`): no directed case puts a
   B response between the two beats of a read forwarded from a writeback line;
