@@ -243,8 +243,10 @@ that computes them. Left matched, ``rls_any`` would be a free input of the
 partition of ``rls_grant`` and unrelated to the requests it is derived from,
 and that partition would differ. Each partition is proved by SAT induction of
 depth 5 and, when that takes longer than 120 s (the partition of
-``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails unless eqy proves every partition. It is not part of
-``make formal`` because of its run time.
+``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails unless eqy proves every partition. It proved all 2,699
+partitions, one of them by abc pdr, in 1,981 s of wall time with two jobs
+beside ``make formal`` on the loaded machine, so it is not part of ``make
+formal``.
 
 Checkers in simulation
 ~~~~~~~~~~~~~~~~~~~~~~
