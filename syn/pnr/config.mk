@@ -14,8 +14,14 @@ export SDC_FILE = $(YL2_SRC)/syn/pnr/constraint.sdc
 # One bank at 128 KiB, set only where the unit has the parameter. The
 # netlist test takes the set count of its unit testbench instead.
 PNR_SETS ?= 128
-SETS_UNITS = yl2_tagpipe yl2_mshr yl2_snoop yl2_data yl2_dir
-export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS))
+SETS_UNITS = yl2_tagpipe yl2_tagpipe_dec yl2_tagpipe_inq yl2_tagpipe_svc yl2_mshr yl2_snoop \
+             yl2_data yl2_dir
+SET_BITS := $(shell awk 'BEGIN { n = $(PNR_SETS); b = 0; while (n > 1) { n /= 2; b++ }; print b }')
+
+# a data sub-bank takes the set bits above the two sub-bank bits
+TOP_PARAMS_yl2_data_sub = SET_HI_W $(shell expr $(SET_BITS) - 2)
+export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS)) \
+                            $(TOP_PARAMS_$(UNIT))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
