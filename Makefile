@@ -162,7 +162,11 @@ synth:
 
 # One bank unit at 128 sets on ASAP7 (UNIT=yl2_snoop), or every unit one after
 # another, smallest first, followed by the report. Outside CI.
-PNR_UNITS := yl2_repl yl2_snoop yl2_dir yl2_mem yl2_mshr yl2_data yl2_tagpipe
+PNR_UNITS := yl2_repl yl2_tagpipe_svc yl2_tagpipe_dec yl2_snoop yl2_data_sub yl2_dir yl2_mem \
+             yl2_tagpipe_inq yl2_mshr
+# The logic of these parents outside their sub-units has no layout of its own
+# yet, so a run over every unit fails on them.
+PNR_PARENTS := yl2_tagpipe yl2_data
 PNR_RUNS ?= $(BUILD)
 UNIT ?=
 
@@ -171,11 +175,16 @@ pnr:
 	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  bash syn/pnr/run.sh $$unit finish $(PNR_RUNS)/pnr_$$unit || failed=1; \
 	done; \
-	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS))) || failed=1; \
+	$(MAKE) --no-print-directory pnr-report || failed=1; \
 	exit $$failed
 
 pnr-report:
-	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS)))
+	@failed=0; \
+	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS))) || failed=1; \
+	$(if $(UNIT),,for parent in $(PNR_PARENTS); do \
+	  echo "FAIL $$parent: logic outside its sub-units not laid out"; failed=1; \
+	done;) \
+	exit $$failed
 
 .PHONY: netlist-test netlist-reset
 
