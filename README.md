@@ -115,17 +115,23 @@ Verilator compiles each of them once instead of inlining it at every call.
 | cells and area of the full design, buffered, RTL of an earlier landing | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
 
 Layout of a bank at 128 sets, unit by unit (`make pnr`, RTL of the previous
-landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`):
+landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`). The tag
+pipeline and the data array are laid out as their sub-units:
 
 | unit | cells | nets routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
 | `yl2_repl` | 960 | 1,072 of 1,072 | 0 | -438.0 | 301.4 | 185.8 | 255.8 |
 | `yl2_snoop` | 11,082 | 11,428 of 11,428 | 0 | -44.7 | 20.3 | 352.8 | 20.4 |
-| `yl2_dir` | 27,418 after synthesis | not laid out | | | | | |
-| `yl2_mem` | 31,306 after synthesis | not laid out | | | | | |
-| `yl2_tagpipe` | 71,817 after synthesis | too large to route here | | | | | |
-| `yl2_data` | 134,169 after synthesis | too large to route here | | | | | |
-| `yl2_mshr` | synthesis stopped after 2 hours in `fsm_extract` | | | | | | |
+
+Not routed (cells after the synthesis step):
+
+- `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
+- `yl2_tagpipe_svc` (3,033), `yl2_tagpipe_dec` (8,796) and `yl2_data_sub`
+  (20,639, one layout for its four instances): not laid out.
+- `yl2_tagpipe_inq` (42,451) and `yl2_mshr` (61,505): too large to route
+  here, to be split in the RTL.
+- The logic of `yl2_tagpipe` (20,297) and `yl2_data` (54,465) outside their
+  sub-units: no layout of its own, and that of `yl2_data` is too large.
 
 The synthesized `yl2_snoop` netlist at 32 sets passes the 18 runs of the miss
 unit testbench (`make netlist-test`, in Verilator, because the testbench needs
@@ -187,14 +193,18 @@ Targets and features not yet met:
   `SYNTH_RETIME=1` repeats only the buffering and timing on an existing run
   folder. Nothing is placed, so the buffer trees of high-fanout nets have zero
   wire length, and hold is not checked at the fast corner.
-- `make pnr`: two of the seven bank units are routed, with every net routed
+- `make pnr`: two of the bank units are routed, with every net routed
   and no DRC violation, and both fail setup at the slow corner on paths from
   an input to an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to
   `rp_victim_way`, `yl2_snoop` -44.7 ps from `ms_fill_beat` to
-  `sn_block_src`). `yl2_dir` and `yl2_mem` were synthesized and not laid out
-  for lack of time. `yl2_tagpipe` and `yl2_data` are too large to route on
-  these machines and must be split in the RTL. Synthesis of `yl2_mshr` did
-  not finish.
+  `sn_block_src`). The layouts of `yl2_dir` and `yl2_mem` have not finished,
+  and `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid
+  out. `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too
+  large to route on these machines and must be split in the RTL. The logic
+  of `yl2_tagpipe` and `yl2_data` outside their sub-units has no layout, and
+  that of `yl2_data` (54,465 cells, about half of it in the four line buffer
+  selects of the sub-banks) must be split further. Synthesis of `yl2_mshr` skips FSM
+  recoding, which did not finish on its grant index registers.
 - Coverage: 112 of the 872 cover points and bins of `dv/cov` were not hit by
   the top-level list (the report of `make coverage` names each). Among them
   are flush-all under full traffic and reset under full traffic as the cover
