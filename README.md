@@ -202,9 +202,9 @@ Targets and features not yet met:
   (42,451 cells) and `yl2_mshr` (61,505 cells) are too large to route on these
   machines and must be split in the RTL. The logic of `yl2_tagpipe` and
   `yl2_data` outside their sub-units has no layout, and that of `yl2_data`
-  (54,465 cells, about half of it in the four line buffer selects of the sub-
-  banks) must be split further. Synthesis of `yl2_mshr` skips FSM recoding,
-  which did not finish on its grant index registers.
+  (54,465 cells, about half of it in the four line buffer selects of the
+  sub-banks) must be split further. Synthesis of `yl2_mshr` skips FSM
+  recoding, which did not finish on its grant index registers.
 - Coverage: 112 of the 872 cover points and bins of `dv/cov` were not hit by
   the top-level list (the report of `make coverage` names each). Among them
   are flush-all under full traffic and reset under full traffic as the cover
