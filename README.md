@@ -197,14 +197,17 @@ Targets and features not yet met:
   violation, and both fail setup at the slow corner on paths from an input to
   an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to `rp_victim_way`,
   `yl2_snoop` -44.7 ps from `ms_fill_beat` to `sn_block_src`). The layouts of
-  `yl2_dir` and `yl2_mem` have not finished, and `yl2_tagpipe_svc`,
-  `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out. `yl2_tagpipe_inq`
-  (42,451 cells) and `yl2_mshr` (61,505 cells) are too large to route on these
-  machines and must be split in the RTL. The logic of `yl2_tagpipe` and
-  `yl2_data` outside their sub-units has no layout, and that of `yl2_data`
-  (54,465 cells, about half of it in the four line buffer selects of the
-  sub-banks) must be split further. Synthesis of `yl2_mshr` skips FSM
-  recoding, which did not finish on its grant index registers.
+  `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
+  buffers on the data inputs of their macros could not all be placed, and were
+  continued from placement with the port delays referred to a 300 ps clock
+  tree insertion delay of the neighbouring units. They had not finished, and
+  `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
+  `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too large
+  to route on these machines and must be split in the RTL. The logic of
+  `yl2_tagpipe` and `yl2_data` outside their sub-units has no layout, and that
+  of `yl2_data` (54,465 cells, about half of it in the four line buffer
+  selects of the sub-banks) must be split further. Synthesis of `yl2_mshr`
+  skips FSM recoding, which did not finish on its grant index registers.
 - Coverage: 112 of the 872 cover points and bins of `dv/cov` were not hit by
   the top-level list (the report of `make coverage` names each). Among them
   are flush-all under full traffic and reset under full traffic as the cover
