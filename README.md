@@ -199,7 +199,7 @@ Targets and features not yet met:
   `yl2_snoop` -44.7 ps from `ms_fill_beat` to `sn_block_src`). The layouts of
   `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
   buffers on the data inputs of their macros could not all be placed, and were
-  continued from placement with the port delays referred to a 300 ps clock
+  continued from placement with the port delays moved by a 300 ps clock
   tree insertion delay of the neighbouring units. They had not finished, and
   `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
   `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too large
