@@ -49,7 +49,10 @@ module yl2_mem_sva #(
     input logic [(1<<ID_W)-1:0] held1,
     input logic               fwd_out_q,
     input logic               w_inflight_q,
-    input logic [        1:0] w_count,
+    input logic [        2:0] w_count,
+    input logic               w_order_full,
+    input logic               w_order_valid,
+    input logic [   WB_W-1:0] w_order_idx,
     input logic               ar_push,
     input logic [ LINE_W-1:0] rq_line,
     input logic               wr_start,
@@ -157,7 +160,12 @@ module yl2_mem_sva #(
   store_place_free :
   assert property (r_valid_q && !r_direct_q |-> !(r_beat_q ? held1[r_id_q] : held0[r_id_q]));
   w_queue_space :
-  assert property (w_inflight_q |-> w_count < 2);
+  assert property (w_inflight_q |-> w_count < 4);
+  w_order_place :
+  assert property (wr_start |-> !w_order_full);
+  w_order_head_issued :
+  assert property (w_order_valid |-> wb_valid[w_order_idx] && wb_issued[w_order_idx] &&
+                   !wb_done[w_order_idx]);
   single_forward_source :
   assert property ($onehot0(source));
   one_write_per_line :
@@ -175,4 +183,7 @@ bind yl2_mem yl2_mem_sva #(
     .WB_W   (YL2_WB_W),
     .ID_W   (YL2_MEM_ID_W),
     .ADDR_W (YL2_ADDR_W)
-) u_mem_sva (.*);
+) u_mem_sva (
+    .w_order_full(u_w_order.full_q),
+    .*
+);

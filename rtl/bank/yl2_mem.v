@@ -78,14 +78,18 @@ module yl2_mem (
   `include "yl2_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Queue counts and the one-hot write grant are left open, and so is the
-  // ready of the W queue, whose space is reserved before the buffer read.
+  // Queue counts and the one-hot write grant are left open, and so are the
+  // readies of the W queue, whose space is reserved before the buffer read,
+  // and of the W order queue, which has a place for every write slot.
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam ENTRIES = YL2_WB_ENTRIES;
   localparam SLOTS = YL2_WR_SLOTS;
   localparam SLOT_W = YL2_WR_SLOT_W;
   localparam BEAT_W = YL2_DATA_W + 1;
+  localparam W_DEPTH = 4;
+  localparam W_COUNT_W = $clog2(W_DEPTH + 1);
+  localparam [W_COUNT_W:0] W_PLACES = W_DEPTH;
   localparam READ_IDS = 1 << YL2_MEM_ID_W;
   localparam CREDIT_W = $clog2(YL2_FILL_LINES + 1);
   localparam [CREDIT_W-1:0] CREDITS = YL2_FILL_LINES;
@@ -194,9 +198,7 @@ module yl2_mem (
   reg [YL2_WB_W-1:0] slot_entry[0:SLOTS-1];
 
   reg running_q;
-  reg wr_active;
-  reg [YL2_WB_W-1:0] wr_idx;
-  reg wr_beat;
+  reg w_beat_q;
   reg fwd_active;
   reg [YL2_WB_W-1:0] fwd_idx;
   reg [YL2_MEM_ID_W-1:0] fwd_id;
@@ -292,10 +294,12 @@ module yl2_mem (
   wire slot_avail = ~&slot_valid;
 
   // write issue order
+  // An AW goes out for a ready entry whenever a slot is free. Its W beats are
+  // read later, in AW order, from the W order queue.
   wire write_grant_valid;
   wire [YL2_WB_W-1:0] write_grant_idx;
   wire aw_in_ready;
-  wire wr_start = !wr_active && write_grant_valid && aw_in_ready && slot_avail;
+  wire wr_start = write_grant_valid && aw_in_ready && slot_avail;
 
   yl2_rr_arb #(
       .N(ENTRIES)
@@ -354,8 +358,12 @@ module yl2_mem (
       .count    ()
   );
 
+  // W order
+  wire w_order_valid;
+  wire [YL2_WB_W-1:0] w_order_idx;
+
   // buffer read port, forwarding first but never into a cycle with an R beat
-  wire [1:0] w_count;
+  wire [W_COUNT_W-1:0] w_count;
   reg w_inflight_q;
   reg w_last_q;
   reg fwd_out_q;
@@ -367,11 +375,12 @@ module yl2_mem (
 
   wire slot_taken;
   wire fwd_read = fwd_active && !slot_taken;
-  wire w_space = ({1'b0, w_count} + {2'b00, w_inflight_q}) < 3'd2;
-  // the first beat of a write is read in the cycle the write is chosen
-  wire w_read = !fwd_read && (wr_active || wr_start) && w_space;
-  wire [YL2_WB_W-1:0] w_idx_now = wr_active ? wr_idx : write_grant_idx;
-  wire w_beat_now = wr_active && wr_beat;
+  wire w_space = ({1'b0, w_count} + {{W_COUNT_W{1'b0}}, w_inflight_q}) < W_PLACES;
+  // with no write queued, the first beat is read in the cycle of the AW
+  wire w_read = !fwd_read && (w_order_valid || wr_start) && w_space;
+  wire [YL2_WB_W-1:0] w_idx_now = w_order_valid ? w_order_idx : write_grant_idx;
+  wire w_beat_now = w_beat_q;
+  wire w_order_pop = w_read && w_beat_q;
   wire buffer_ren = fwd_read || w_read;
   wire [YL2_WB_W-1:0] read_idx = fwd_read ? fwd_idx : w_idx_now;
   wire read_beat = fwd_read ? fwd_beat : w_beat_now;
@@ -456,8 +465,23 @@ module yl2_mem (
   );
 
   yl2_fifo #(
+      .WIDTH(YL2_WB_W),
+      .DEPTH(SLOTS)
+  ) u_w_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_start),
+      .in_ready (),
+      .in_data  (write_grant_idx),
+      .out_valid(w_order_valid),
+      .out_ready(w_order_pop),
+      .out_data (w_order_idx),
+      .count    ()
+  );
+
+  yl2_fifo #(
       .WIDTH(BEAT_W + 1),
-      .DEPTH(2)
+      .DEPTH(W_DEPTH)
   ) u_w_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -697,9 +721,7 @@ module yl2_mem (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q  <= 1'b0;
-      wr_active  <= 1'b0;
-      wr_idx     <= {YL2_WB_W{1'b0}};
-      wr_beat    <= 1'b0;
+      w_beat_q   <= 1'b0;
       fwd_active <= 1'b0;
       fwd_idx    <= {YL2_WB_W{1'b0}};
       fwd_id     <= {YL2_MEM_ID_W{1'b0}};
@@ -707,14 +729,7 @@ module yl2_mem (
     end else begin
       running_q <= dir_init_done;
 
-      if (wr_start) begin
-        wr_active <= 1'b1;
-        wr_idx    <= write_grant_idx;
-        wr_beat   <= w_read;
-      end else if (w_read) begin
-        wr_beat <= 1'b1;
-        if (wr_beat) wr_active <= 1'b0;
-      end
+      if (w_read) w_beat_q <= !w_beat_q;
 
       if (fwd_start) begin
         fwd_active <= 1'b1;
