@@ -255,6 +255,14 @@ module tb_mem;
   int allocs_slots_full;
   int resets;
 
+  // W beats after the held B responses are let go
+  bit w_burst_on;
+  int w_burst_beats;
+  int w_burst_target;
+  int w_burst_first;
+  int w_burst_last;
+  int w_burst_cycle;
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("tb_mem at %0t: %s", $time, what);
@@ -523,6 +531,17 @@ module tb_mem;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && w_burst_on) begin
+      if (wvalid && wready) begin
+        if (w_burst_beats == 0) w_burst_first = w_burst_cycle;
+        w_burst_beats++;
+        if (w_burst_beats == w_burst_target) w_burst_last = w_burst_cycle;
+      end
+      w_burst_cycle++;
+    end
+  end
+
   task automatic run_cycles(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -588,7 +607,34 @@ module tb_mem;
     plain_writebacks = 1;
     u_slave.hold_b = 1;
     run_cycles(2500);
-    u_slave.hold_b = 0;
+
+    // Lines that waited for a slot are written back to back once the B responses come, so
+    // 2n beats of n writes take 2n cycles, with two to spare.
+    begin
+      automatic int waiting;
+      automatic int beats;
+      read_percent = 0;
+      u_slave.ready_percent = 100;
+      run_cycles(50);
+      waiting = $countones(u_mem.write_ready);
+      beats = 2 * (waiting < SLOTS ? waiting : SLOTS);
+      w_burst_beats = 0;
+      w_burst_cycle = 0;
+      w_burst_target = beats;
+      w_burst_on = 1;
+      u_slave.hold_b = 0;
+      run_cycles(4 * beats + 20);
+      w_burst_on = 0;
+      if (waiting < 8) fail($sformatf("only %0d lines waited for a write slot", waiting));
+      else if (w_burst_beats < beats)
+        fail($sformatf("%0d W beats after the release, expected %0d", w_burst_beats, beats));
+      else if (w_burst_last - w_burst_first > beats + 2)
+        fail($sformatf("%0d W beats took %0d cycles", beats, w_burst_last - w_burst_first + 1));
+      $display("tb_mem: %0d lines waited for a slot, their %0d W beats took %0d cycles", waiting,
+               beats, w_burst_last - w_burst_first + 1);
+      u_slave.ready_percent = 80;
+      read_percent = 30;
+    end
     plain_writebacks = 0;
     alloc_percent = 20;
     run_cycles(1500);
