@@ -487,9 +487,16 @@ array copy of the line from ``yl2_data`` and, for an L1-held victim, the copy
 from the back-invalidation, which replaces the array copy whichever arrives
 first. An entry is ready to write when it holds its data and, for an entry that
 waits for a release, after ``ms_wb_release_valid``. A ready entry takes the
-lowest free write slot, whose index is the AWID, and its two W beats follow
-the AW in issue order. Entries wait for a slot in round-robin order. A slot
-is freed when its B response arrives, so at most 16 writes are outstanding.
+lowest free write slot, whose index is the AWID. An AW can be issued in every
+cycle in which a slot is free, and entries wait for a slot in round-robin
+order. The index of every issued entry joins the W order queue (16 places,
+one per slot), from which the W beats are read out of the line RAMs in AW
+order, one beat per cycle, into a W queue of four places. Space in the W queue
+is reserved before the read, so the W channel can take a beat in every cycle.
+When the order queue is empty, the first beat is read in the cycle of the AW.
+A read forwarded from the buffer takes the RAM read port before the W beats.
+A slot is freed when its B response arrives, so at most 16 writes are
+outstanding.
 The line entry is freed with it, except while a read is being forwarded from
 the entry. Such an entry is freed, and ``mm_wb_freed`` pulses, once the
 forward has read its second beat, because a victim reserved in the entry at
@@ -1392,9 +1399,10 @@ the victims are dirty, so it writes back about 0.21 lines per cycle. In the
 streaming test every fill also brings an L1 eviction, because the L1 models
 hold 48 lines. The table gives the demand of every shared resource of a bank
 at that rate and its capacity. The measured column was taken in
-``perf_stream`` (8,000 cycles, bank 0 to bank 3) at 0.27 fills per cycle (54%
-R busy) with a 16-entry writeback buffer, and for the writeback rows at 0.28
-fills per cycle (56% R busy) with 32 line entries and 16 write slots.
+``perf_stream`` (8,000 cycles, bank 0 to bank 3) at 0.28 fills per cycle
+(56.6% to 57.3% R busy), with 32 writeback line entries, 16 write slots and
+the W order queue. Where a figure differs between the clean and the dirty
+passes of the stream (see below), both are given.
 
 .. list-table::
    :header-rows: 1
@@ -1402,7 +1410,7 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
    * - resource
      - demand at 0.425 fills per cycle
      - capacity
-     - measured at 0.27 fills per cycle
+     - measured in ``perf_stream``
    * - T0 lookups
      - 0.425 misses, 0.425 L1 evictions and a few prefetches, 0.88 per
        cycle before replays. The remaining 0.12 must hold the replays of
@@ -1410,20 +1418,19 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
        holds T0 (full, or drained after its head waited four cycles), which
        are not yet measured
      - 1 per cycle
-     - 0.84 to 0.90 per cycle, of which about 0.3 were replays of misses
-       parked for a writeback entry
+     - 0.79 to 0.86 per cycle
    * - tag and state array writes (one port, T4 first)
      - 0.425 completions and 0.425 eviction writes of the sharer vector. A
        miss writes its row at T4 only when it ages the set, which a stream
        does at most once in 16 misses of a set (0.03 per cycle), because a
        write that changes nothing is dropped. Total 0.88 per cycle
      - 1 per cycle
-     - 2.0 per fill (0.54 per cycle), no aging write in the window
+     - 2.0 per fill (0.57 to 0.58 per cycle), no aging write in the window
    * - completion write queue
      - 0.425 completions per cycle, written in cycles without a T4 write
        (0.55 per cycle free)
      - 4 places, one write per free cycle
-     - full in 67 to 136 of 8,000 cycles
+     - full in 145 to 231 of 8,000 cycles
    * - data sub-bank beats
      - fill writes 0.85, dirty victim reads 0.42, no hit reads (fills are
        forwarded), 1.27 beats per cycle over four sub-banks
@@ -1436,24 +1443,25 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
    * - AR and W channels
      - AR 0.425 per cycle, W 0.42 beats per cycle
      - 1 per cycle each
-     -
+     - AR 0.28 per cycle, W 0.31 beats per cycle (0.50 in dirty passes)
    * - miss entries
      - allocation to retirement 71 cycles as measured (AR handshake 2 after
        allocation, first R beat 62 after the AR handshake, second beat 1,
        retirement 6 after it), 30 in use on average, which leaves no margin
      - 32
-     - 19.0 to 19.2 on average, 32 peak, 71 cycles to retirement
+     - 20.5 to 20.9 on average (about 23 in clean passes and 19 in dirty
+       passes), 32 peak
    * - writeback line entries
      - reservation to B about 70 cycles, 15 in use on average
      - 32
-     - 17.9 to 18.6 on average, 32 peak, of which 7.4 to 8.0 hold complete
-       data and wait to be issued, and 1,010 to 1,220 misses per bank parked
-       for one
+     - 17.7 to 18.3 on average, 32 peak, of which 6.8 to 7.3 hold complete
+       data and wait for a write slot, and 726 to 872 misses per bank parked
+       for one. Both occur in dirty passes only
    * - AXI write slots
      - AW to B about 62 cycles, 13 in use on average. A line that finds no
        slot waits in its line entry, so the miss does not park
      - 16
-     - 9.5 to 9.7 on average, 16 peak
+     - 9.7 to 9.9 on average, 16 peak, 15.6 to 15.8 in dirty passes
    * - fill line buffers of ``yl2_data``
      - about three cycles per line, 1.3 in use on average
      - 4
@@ -1463,7 +1471,27 @@ fills per cycle (56% R busy) with 32 line entries and 16 write slots.
        a bank without a free slot holds its lane for every bank. Parks must be
        rare, so that a lane is held in under 2% of core cycles
      - 4 request slots per source and bank
-     - a core lane held in 4.7% to 27.0% of core cycles
+     - a core lane held in 2.8% to 25.1% of core cycles
+
+The stream of ``perf_stream`` visits the sets of a bank in order, and every
+set gives up its prefill ways in way order, so a pass over the 512 sets
+evicts the same way in every set. The odd ways were filled by stores, so
+passes with only clean victims and passes with only dirty victims alternate,
+each about 512 misses long. The writebacks are half of the reads only on
+average over several passes.
+
+In a dirty pass every fill needs a write, and a write holds its slot for
+about 62 cycles from AW to B at the 60-cycle write latency. The 16 slots carry
+at most 0.26 writes per cycle, so a dirty pass fills at most 0.26 lines per
+cycle (52% R busy). Both kinds of pass hold the same number of misses, so the
+fill rate over the window is the harmonic mean of the two. Even with clean
+passes at the full R channel (0.5 lines per cycle), it is at most 0.34 lines
+per cycle (68% R busy). The 85% target cannot be reached by this stream
+within 16 outstanding writes. In the measured window the dirty passes ran at
+0.25 writes per cycle with 15.6 to 15.8 slots in use and 52% to 53% R busy,
+which is the slot bound. The clean passes ran at 62% to 65% R busy with about
+23 miss entries in use, so they are not limited by the miss entries or the
+write path, and their limit is not yet found.
 
 The bank performance monitor (``yl2_bank_perf``) prints each of these figures
 at the end of ``perf_stream``.

@@ -100,7 +100,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 |---|---|---|---|
 | hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.7 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
-| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.4% to 57.2% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
+| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.6% to 57.3% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,595 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
@@ -135,12 +135,18 @@ At 128 sets, `random`, `random_small`, `flush_idle` and `flush_traffic` passed
 once each (seed 1, `LIST=dv/tests/soak.txt`); they are in the soak list to keep
 CI within its time on two cores.
 
-In `perf_stream` a miss lives 71 to 73 cycles from allocation to retirement.
-The 32 writeback lines are full for much of the run, because 7.4 to 8.0
-complete lines per bank wait to be issued while 9.5 of the 16 write slots are
-in use: the single write issue engine and its two-place W queue are now the
-limit. About 1,000 to 1,200 misses per bank in the 8,000-cycle window park
-for a writeback line.
+The stream of `perf_stream` evicts one prefill way per pass over the sets,
+so passes with only clean victims and passes with only dirty victims
+alternate. In a dirty pass each of the 16 write slots is held about 62 cycles
+from AW to B, which bounds the pass at 0.26 writes, and so 0.26 fills, per
+cycle (52% R busy). With clean passes at the full R channel the window could
+reach at most 68%. Measured, the dirty passes run at that bound (0.25 writes
+per cycle, 15.6 to 15.8 slots in use, 52% to 53% R busy), and the 32
+writeback lines fill up there only. The clean passes run at 62% to 65% R busy
+with about 23 of the 32 miss entries in use, for a reason not yet found. The
+write issue path issues an AW in any cycle with a free slot and sends one W
+beat per cycle, so it is no longer a limit (Yatton-L2 microarchitecture,
+Budgets).
 
 ## Known issues
 
@@ -151,13 +157,18 @@ configuration and seed), which do not fail `make test`.
 
 Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 99):
 
-- `perf_stream`: the streaming target is missed after the third design
-  attempt (32 writeback lines behind 16 write slots), at 56.4% to 57.2% R busy per bank, writebacks 54.6% of reads. Retiring a
-  miss entry when its completion enters the write queue was built, cut the
-  lifetime from 71 to about 67 cycles and passed the unit testbenches, the
-  pipeline model and its checkers, but `io_random` then returned torn and
-  stale data, so it was withdrawn with its cause not found. The next steps are
-  a write issue path that keeps all 16 slots busy and early retirement.
+- `perf_stream`: the streaming target is missed, at 56.6% to 57.3% R busy
+  per bank with writebacks 54.6% of reads. The dirty victims of this stream
+  come in whole passes over the sets, and 16 outstanding writes at the
+  60-cycle write latency bound such a pass at 52% R busy, so the window cannot
+  exceed 68% however fast the clean passes run. The clean passes reach only
+  62% to 65% with miss entries to spare, and their limit is not found. The
+  write issue path was rebuilt (AW in any cycle with a free slot, one W beat
+  per cycle), which moved the figure by less than one point because the
+  dirty passes were already at the slot bound. Retiring a miss entry when its
+  completion enters the write queue was not tried again, because neither kind
+  of pass uses all 32 entries. The earlier attempt at it made `io_random`
+  return torn and stale data and was withdrawn with its cause not found.
 
 Targets and features not yet met:
 
