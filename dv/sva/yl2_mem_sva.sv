@@ -53,6 +53,9 @@ module yl2_mem_sva #(
     input logic               w_order_full,
     input logic               w_order_valid,
     input logic [   WB_W-1:0] w_order_idx,
+    input logic               w_read,
+    input logic               w_beat_q,
+    input logic [   WB_W-1:0] w_idx_now,
     input logic               ar_push,
     input logic [ LINE_W-1:0] rq_line,
     input logic               wr_start,
@@ -170,6 +173,24 @@ module yl2_mem_sva #(
   assert property ($onehot0(source));
   one_write_per_line :
   assert property (wr_start |-> !line_write_open(wb_line[write_grant_idx], int'(write_grant_idx)));
+  // W beats are read in AW order
+  int unsigned aw_order[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_order.delete();
+    end else begin
+      if (w_read) begin
+        if (aw_order.size() > 0)
+          w_read_in_aw_order : assert (int'(w_idx_now) == aw_order[0]);
+        else
+          w_read_of_new_write : assert (wr_start && w_idx_now == write_grant_idx && !w_beat_q);
+      end
+      if (wr_start) aw_order.push_back(int'(write_grant_idx));
+      if (w_read && w_beat_q) void'(aw_order.pop_front());
+    end
+  end
+
   no_read_past_write :
   assert property (ar_push |-> !line_write_open(rq_line, -1));
 
