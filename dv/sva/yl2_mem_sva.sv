@@ -181,10 +181,11 @@ module yl2_mem_sva #(
       aw_order.delete();
     end else begin
       if (w_read) begin
-        if (aw_order.size() > 0)
+        if (aw_order.size() > 0) begin
           w_read_in_aw_order : assert (int'(w_idx_now) == aw_order[0]);
-        else
+        end else begin
           w_read_of_new_write : assert (wr_start && w_idx_now == write_grant_idx && !w_beat_q);
+        end
       end
       if (wr_start) aw_order.push_back(int'(write_grant_idx));
       if (w_read && w_beat_q) void'(aw_order.pop_front());
