@@ -1491,7 +1491,9 @@ within 16 outstanding writes. In the measured window the dirty passes ran at
 0.25 writes per cycle with 15.6 to 15.8 slots in use and 52% to 53% R busy,
 which is the slot bound. The clean passes ran at 62% to 65% R busy with about
 23 miss entries in use, so they are not limited by the miss entries or the
-write path, and their limit is not yet found.
+write path, and their limit is not yet found. The figures of each kind of
+pass were taken with a bring-up monitor that averages every 250 cycles of a
+``perf_stream`` run and is not kept in the repository.
 
 The bank performance monitor (``yl2_bank_perf``) prints each of these figures
 at the end of ``perf_stream``.
