@@ -1450,7 +1450,7 @@ passes of the stream (see below), both are given.
        retirement 6 after it), 30 in use on average, which leaves no margin
      - 32
      - 20.5 to 20.9 on average (about 23 in clean passes and 19 in dirty
-       passes), 32 peak
+       passes), 32 peak, 72.3 to 73.5 cycles from allocation to retirement
    * - writeback line entries
      - reservation to B about 70 cycles, 15 in use on average
      - 32
