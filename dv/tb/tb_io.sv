@@ -189,7 +189,7 @@ module tb_io #(
                                     input logic [2:0] size, input logic [1:0] burst);
     longint bytes;
     longint aligned;
-    if (size > 3'd5) return 1'b1;
+    if (size > 3'd5 || burst == 2'd3) return 1'b1;
     bytes = longint'(1) << size;
     aligned = longint'(addr) & ~(bytes - 1);
     case (burst)
