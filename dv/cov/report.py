@@ -28,8 +28,14 @@ def relative(path):
     return path
 
 
+def bin_pattern(text):
+    # only * is a wildcard, because bin names hold brackets
+    return re.compile(".*".join(re.escape(part) for part in text.split("*")))
+
+
 def read_exclusions(path):
     rules = []
+    bins = []
     if not os.path.isfile(path):
         raise CheckError(f"exclusion file {path} is missing")
     with open(path) as handle:
@@ -41,6 +47,9 @@ def read_exclusions(path):
             if len(fields) < 3:
                 raise CheckError(f"{path}:{number}: an exclusion needs a file, lines and a reason")
             pattern, lines, reason = fields
+            if lines.startswith("bin:"):
+                bins.append((pattern, bin_pattern(lines[len("bin:"):]), reason))
+                continue
             if lines == "*":
                 first, last = 0, sys.maxsize
             elif lines.startswith("function:"):
@@ -55,7 +64,14 @@ def read_exclusions(path):
                 first = int(match.group(1))
                 last = int(match.group(2) or first)
             rules.append((pattern, first, last, reason))
-    return rules
+    return rules, bins
+
+
+def excluded_bin(bins, path, name):
+    for pattern, expression, _ in bins:
+        if fnmatch.fnmatch(path, pattern) and expression.fullmatch(name):
+            return True
+    return False
 
 
 def function_span(path, name, where):
@@ -194,7 +210,7 @@ def main():
     if not inputs:
         raise CheckError("no coverage files found")
 
-    rules = read_exclusions(options.exclusions)
+    rules, bin_rules = read_exclusions(options.exclusions)
     merge(inputs, options.merged)
     points = parse(options.merged)
 
@@ -273,6 +289,7 @@ def main():
     # cover points of the test plan
     cover = {}
     groups_of = {}
+    excluded_cover = {}
     for point in points:
         if point["t"] not in ("user", "covergroup") or not point["f"].startswith("dv/cov/"):
             continue
@@ -283,13 +300,16 @@ def main():
             name = instance_key(point.get("h", point.get("o", "")))
             group = os.path.basename(point["f"]) + " cover properties"
         key = (point["f"], name)
+        if excluded_bin(bin_rules, point["f"], name):
+            excluded_cover[key] = excluded_cover.get(key, 0) + point["count"]
+            continue
         cover[key] = cover.get(key, 0) + point["count"]
         groups_of[key] = group
     if not cover:
         raise CheckError("the coverage data holds no cover point of dv/cov")
     cover_hit = sum(1 for count in cover.values() if count > 0)
     print(f"cover points and bins of dv/cov: {cover_hit} of {len(cover)} hit, "
-          f"{percent(cover_hit, len(cover)):.1f}%")
+          f"{percent(cover_hit, len(cover)):.1f}% ({len(excluded_cover)} excluded)")
     groups = defaultdict(lambda: [0, 0])
     for key, count in cover.items():
         group = groups_of[key]
@@ -302,6 +322,13 @@ def main():
     for (path, name), count in sorted(cover.items()):
         if count == 0:
             print(f"  {path}: {name}")
+    # an excluded bin that is hit means the exclusion's reason is wrong or the design breaks a rule
+    reached = [(key, count) for key, count in sorted(excluded_cover.items()) if count > 0]
+    if reached:
+        print()
+        print("excluded bins that were hit:")
+        for (path, name), count in reached:
+            print(f"  {path}: {name} ({count})")
     return 0
 
 

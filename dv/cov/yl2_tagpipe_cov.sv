@@ -150,14 +150,14 @@ module yl2_tagpipe_cov #(
   always @(*) begin
     row_sample = 5'd31;
     case (raw_opcode)
-      4'd0: row_sample = from_io ? (!t3_hit ? 5'd17 : owner_valid ? 5'd19 : 5'd18) :
-          (!t3_hit || others == 8'd0) ? 5'd1 : owner_is_other ? 5'd3 : 5'd2;
-      4'd1: row_sample = from_io ? (!t3_hit ? 5'd17 : owner_valid ? 5'd19 : 5'd18) :
-          (!t3_hit || others == 8'd0) ? 5'd4 : 5'd5;
-      4'd2: row_sample = from_io ? (!t3_hit ? 5'd17 : owner_valid ? 5'd19 : 5'd18) :
-          (t3_hit && requester_shares) ? (others == 8'd0 ? 5'd6 : 5'd7) : 5'd8;
+      4'd0: row_sample = (!t3_hit || others == 8'd0) ? 5'd1 : owner_is_other ? 5'd3 : 5'd2;
+      4'd1: row_sample = (!t3_hit || others == 8'd0) ? 5'd4 : 5'd5;
+      4'd2: row_sample = (t3_hit && requester_shares) ? (others == 8'd0 ? 5'd6 : 5'd7) : 5'd8;
       4'd3, 4'd4: row_sample = (t3_hit && (requester_shares || owner_is_requester)) ? 5'd9 : 5'd10;
-      4'd5: row_sample = !t3_hit ? 5'd11 : owner_valid ? 5'd13 : 5'd12;
+      // the I/O port reads with ReadUncached from source 8
+      4'd5:
+      row_sample = from_io ? (!t3_hit ? 5'd17 : owner_valid ? 5'd19 : 5'd18) :
+          !t3_hit ? 5'd11 : owner_valid ? 5'd13 : 5'd12;
       4'd6:
       row_sample = from_io ? ((t3_hit && sharers != 8'd0) ? 5'd21 : 5'd20) :
           (t3_hit && sharers != 8'd0) ? 5'd15 : 5'd14;

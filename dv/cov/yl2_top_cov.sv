@@ -199,6 +199,7 @@ module yl2_top_cov (
   logic flush_active;
   logic [3:0] flush_pending;
   logic [7:0] traffic_cycles;
+  localparam FULL_TRAFFIC_CYCLES = 64;
   wire full_traffic = $countones(core_req_valid) >= 6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -218,11 +219,11 @@ module yl2_top_cov (
   logic traffic_before_reset = 1'b0;
   always @(posedge clk) begin
     flush_before_reset   <= rst_n && flush_active;
-    traffic_before_reset <= rst_n && traffic_cycles >= 8'd16;
+    traffic_before_reset <= rst_n && traffic_cycles >= 8'(FULL_TRAFFIC_CYCLES);
   end
 
   corner_flush_under_traffic :
-  cover property (@(posedge clk) disable iff (!rst_n) flush_active && traffic_cycles >= 8'd64);
+  cover property (@(posedge clk) disable iff (!rst_n) flush_active && traffic_cycles >= 8'(FULL_TRAFFIC_CYCLES));
   corner_reset_under_traffic :
   cover property (@(posedge clk) !rst_n && traffic_before_reset);
   corner_reset_during_flush :
