@@ -859,6 +859,7 @@ module tb_top;
   `include "amo_tests.svh"
   `include "wb_tests.svh"
   `include "progress_tests.svh"
+  `include "cover_tests.svh"
 
   initial begin
     int value;
