@@ -1,4 +1,6 @@
-module yl2_bank_cov (
+module yl2_bank_cov #(
+    parameter BANK = 0
+) (
     input clk,
     input rst_n,
 
@@ -453,4 +455,6 @@ module yl2_bank_cov (
 
 endmodule
 
-bind yl2_bank yl2_bank_cov u_bank_cov (.*);
+// Verilator 5.052 keeps the bins of one instance of a covergroup's class only, so every bank
+// gets its own specialization through BANK.
+bind yl2_bank yl2_bank_cov #(.BANK(BANK)) u_bank_cov (.*);

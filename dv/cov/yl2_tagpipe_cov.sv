@@ -1,5 +1,6 @@
 module yl2_tagpipe_cov #(
     parameter SETS   = 512,
+    parameter BANK   = 0,
     parameter AMO_EN = 1
 ) (
     input clk,
@@ -432,8 +433,10 @@ module yl2_tagpipe_cov #(
 
 endmodule
 
+// one specialization per bank, as for yl2_bank_cov
 bind yl2_tagpipe yl2_tagpipe_cov #(
     .SETS  (SETS),
+    .BANK  (BANK),
     .AMO_EN(AMO_EN)
 ) u_tagpipe_cov (
     .clk                   (clk),
