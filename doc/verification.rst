@@ -314,6 +314,36 @@ the missing register header, so they add only their first cycles.
      - ``yl2_ram_sp`` lines 76.9% (10 of 13)
      - 90%
 
+A later run, after the cover point fixes and with the tests of
+``cover_tests.svh``, built the default configuration alone with ``COVERAGE=1
+dv/tb/run.sh`` and ran its entries of the list except ``perf_stream``.
+``flush_hot_set`` and ``scrub_rate_traffic`` were stopped before the end, and
+the other 74 entries passed and make up the figures. The unit testbenches and
+the other three configurations were not run, so the bins that need a build
+without the atomic ALU (the refused Atomic) or the 32-set scrub tests stay
+unhit here. This build had the covergroup fault described under Cover points,
+so the bank and tag pipeline covergroups do not show the samples of every
+bank. No coverage build has been made since the fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - lines of ``rtl``
+     - 3,178 of 3,227, 98.5%
+     - 90%
+   * - branch arms of ``rtl``
+     - 1,445 of 1,484, 97.4%
+     - 90%
+   * - cover points and bins of ``dv/cov``
+     - 790 of 820, 96.3% (47 excluded)
+     - every point
+   * - file under 90%
+     - ``yl2_tagpipe_svc`` branches 88.0% (132 of 150)
+     - 90%
+
 Exclusions
 ~~~~~~~~~~
 
@@ -324,6 +354,37 @@ models of the ASAP7 macros under ``rtl/macro`` are excluded, because synthesis
 replaces them with the macros. The functions that compute the SECDED check
 matrices are excluded, because they are called only to set localparams, so
 Verilator evaluates them while elaborating and their counters never run.
+
+Cover bins that the specification rules out are excluded by name with
+``bin:NAME`` in place of the line range, where ``*`` matches any text. They
+are needed because Verilator 5.052 ignores ``binsof``, so a cross counts every
+combination. The report leaves them out of the figure, gives their number, and
+lists any excluded bin that was hit, which would mean a wrong reason or a
+design that breaks the rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins
+     - count
+     - reason
+   * - grant forms (``top_grant_cg.x_form``) outside the grant table
+     - 37
+     - every opcode has one or two forms of state and data, for example
+       ReadShared is granted S or E with data
+   * - poison on the grants of EvictClean, EvictDirty and WriteUncached
+     - 3
+     - these grants have no data beat to carry poison
+   * - ReadShared, ReadUnique, EvictDirty, ReadUncached, WriteUncached and
+       Atomic with all eight cores as sharers
+     - 6
+     - the requester's own sharer bit is clear for these requests (rules 1
+       and 6 of the L1, and an owner that answers from its eviction buffer
+       answers I), so at most seven bits are set
+   * - push refused by a grant-with-data buffer (``u_gntd_buf``)
+     - 1
+     - the bank sends a grant beat only against a credit for a place in that
+       buffer, and ``gntd_buffer_bound`` of ``yl2_cport_sva`` asserts it
 
 Cover points
 ~~~~~~~~~~~~
@@ -350,8 +411,8 @@ interface specification, rather than read from the decision.
      - ``yl2_tagpipe_cov.sv``
      - the lookup that serves a request (grant, transaction, miss or merge).
        WriteUncached and Atomic are split into with and without sharers, I/O
-       requests have their own rows, and the refused Atomic of a build without
-       the ALU is a row of its own.
+       requests have their own rows (a read is a ReadUncached of source 8), and
+       the refused Atomic of a build without the ALU is a row of its own.
    * - lookup outcomes, park causes, wake events, wake events between T2 and
        T3, tag and state ECC, victim kinds
      - ``yl2_tagpipe_cov.sv``
@@ -373,8 +434,9 @@ interface specification, rather than read from the decision.
      - ``yl2_bank_cov.sv``
      - bank ports and bank signals
    * - corner cases: a snoop crossing an L1's dirty eviction of the same line,
-       flush-all under full traffic (six or more cores requesting for 64
-       cycles), reset under full traffic, reset during flush-all
+       flush-all under full traffic (six or more cores presenting a request
+       in each of the last 64 cycles), reset under full traffic, reset during
+       flush-all
      - ``yl2_top_cov.sv``
      - core ports and the flush start and done signals of the banks
    * - request opcodes per core, grant forms, snoop kinds, snoop responses, I/O
@@ -426,11 +488,59 @@ The cases of the design review are observed by these points.
    * - way taken out of use leaving a class without ways
      - ``last_way_in_service``
 
+The tests of ``dv/tests/cover_tests.svh`` reach the points that the other
+tests leave. They are checked like every other test, by the reference model
+and the end-of-test sweep, and each checks the outcome of its own scenario.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scenario
+     - checks of its own
+   * - ``cover_flush_full_traffic``
+     - every core sends 16 misses to bank 0, whose memory answers after 400
+       cycles, and flush-all starts once six or more cores have presented a
+       request for 80 cycles
+     - full traffic when the flush starts, flush-all done, memory after the
+       flush against the reference window, inclusion
+   * - ``cover_reset_full_traffic``
+     - as above, with a reset 16 cycles into the flush
+     - full traffic and no interrupt at the reset, reset values of the
+       registers, no interrupt afterwards
+   * - ``cover_all_sharers``
+     - Upgrade, EvictClean, I/O read, full-line I/O write and two prefetches
+       against lines shared by all eight cores
+     - directory after each, I/O read data, no L1 copy after the I/O write,
+       prefetch dropped counts
+   * - ``cover_ecc_replay``
+     - one way of a set of bank 2 keeps a correctable tag (then state) error
+       that is written again every cycle while three requests look up the
+       set, and another way of the set holds an uncorrectable error
+     - requests served, corrected and uncorrectable counts, directory
+   * - ``cover_apb_busy``
+     - a clean whose snoop the owner holds, with writes to ``MNT_CMD``,
+       ``FLUSH_CMD``, ``IDENT`` and ``STATUS`` while it waits
+     - ``STATUS`` busy, each write refused, ``IDENT`` unchanged, line clean and
+       memory current after the clean
+   * - ``cover_grant_backlog``
+     - every core holds ``core_gnt_ready`` low for 600 cycles with 12 loads to
+       bank 0 outstanding
+     - every load served
+   * - ``cover_io_sweep``
+     - one read and one write of every burst type by every size, and by every
+       length class, legal or not
+     - I/O read data and responses through the reference model
+
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero
 (read-only fields and the read-back of read-write fields).
 
 Verilator 5.052 names a covergroup bin by group, coverpoint and bin without the
-instance, so the bins of all instances of a checker are merged, and it ignores
-``binsof``, so every cross bin is counted, possible or not. A ``cover
-property`` inside a generate loop is one point for all iterations.
+instance, and it ignores ``binsof``, so every cross bin is counted, possible or
+not. Where one specialization of a module has several instances, it does not
+record the bins of every instance. In a small case two instances gave the
+counts of the first and one sample that neither made. ``yl2_bank_cov`` and ``yl2_tagpipe_cov`` therefore
+take the bank number as the parameter ``BANK``, so each bank is its own
+specialization and the data file sums the four. A ``cover property`` inside a
+generate loop is one point for all iterations.

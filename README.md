@@ -107,7 +107,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,222 of 3,252 line points), top-level list alone | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.5% (1,475 of 1,498 branch arms), top-level list alone | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 760 of 872 points and bins (87.2%), top-level list alone | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 790 of 820 points and bins (96.3%) with 47 ruled out by the specification and excluded, default configuration alone (74 entries of the list, see Known issues) | `COVERAGE=1 dv/tb/run.sh`, `dv/cov/report.py` |
 | formal proofs | every proof complete or bounded with its depth | five proofs pass in 177 s on a loaded machine, four complete and one bounded at 10 cycles (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | not yet measured on this version (19 minutes 28 seconds on the previous one, without coverage and formal) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
@@ -195,19 +195,40 @@ Targets and features not yet met:
   for lack of time. `yl2_tagpipe` and `yl2_data` are too large to route on
   these machines and must be split in the RTL. Synthesis of `yl2_mshr` did
   not finish.
-- Coverage: 112 of the 872 cover points and bins of `dv/cov` were not hit by
-  the top-level list (the report of `make coverage` names each). Among them
-  are flush-all under full traffic and reset under full traffic as the cover
-  point defines full traffic (six or more cores requesting for 64 cycles),
-  the three I/O read rows of the grant table (the cover point does not yet
-  classify a ReadUncached of source 8 into them, so they cannot be hit),
-  replays after each ECC error kind, write-response errors in the error log,
-  full per-core grant buffers, three register fields and the APB errors for
-  read-only and busy registers, and the opcode bins with all eight cores as
-  sharers. About 40 cross bins that cannot occur are counted, because
-  Verilator ignores `binsof`. The figures in the table come from a run of the
-  top-level list on the merged tree before its last two testbench fixes; the
-  unit testbenches with coverage were not merged into it.
+- Coverage: the cover point figure in the table comes from a coverage build of
+  the default configuration that ran 74 of the 77 entries of the list in that
+  configuration to the end (`perf_stream` was left out, `flush_hot_set` and
+  `scrub_rate_traffic` were stopped), the seven `cover_*` tests among them,
+  and no unit testbench. All 74 passed. The same run measured 98.5% of lines
+  (3,178 of 3,227) and 97.4% of branch arms (1,445 of 1,484) of `rtl/`. In
+  that build the bank and tag pipeline covergroups did not record the samples
+  of every bank, a Verilator fault with several instances of one module (in a
+  small case, two instances gave the counts of the first and one sample that
+  neither made). The checkers now take the bank number as a parameter, which a
+  small Verilator case confirmed, but no coverage build of the testbench has
+  been made with that change, so its figures are not yet measured. Of the 30
+  points and bins left unhit, the refused Atomic (three bins) needs the build
+  without options and the scrub tick the 32-set tests, which were not run.
+  Nine were made by tests in banks 1 to 3, so the fault may have hidden them:
+  the write-response kind of the error log (`wb_b_error`, `csr_err_log`), the
+  two bins of snoops to eight cores, an I/O read and an I/O write of a line
+  with eight sharers (`cover_all_sharers`), and the four state array bins of
+  `tagpipe_ecc_cg` without a repeat (`cover_ecc_replay`). The rest are ECC
+  errors seen by a lookup repeated after an ECC error and the related
+  `ecc_replay_then_continue` and `ecc_stale_seen` points, SnoopDowngrade to
+  five or more cores, EvictDirty against three to seven sharers, poisoned
+  grants of ReadUnique and Upgrade, a poisoned snoop response, a corrected and
+  an uncorrectable data word in one cycle, a lost error, DECERR on a memory
+  read and a refused push into the I/O read data queue. `cover_ecc_replay`
+  makes a correctable tag and state error come back every cycle, and the event
+  counters show that the repeated lookup did not count it again, so the repeat
+  appears to read the corrected row through the bypass. Impossible cross bins
+  are now excluded by name in `dv/cov/exclusions.txt`, each with its reason,
+  and the report lists any excluded bin that is hit. SnoopDowngrade to two to
+  four cores, which the grant table does not call for, was hit (100 times in
+  the run above, from `smoke` and `atomics` among others), so those bins are
+  not excluded. Whether the design sends such snoops or the covergroup fault
+  made them up is not yet known.
 - Formal: the retirement bound of the miss entries is not proved (a bounded
   run reached 9 of the 34 steps it needs) and is checked in simulation only.
   The proof that no two miss entries hold one line is bounded at 10 cycles
