@@ -455,6 +455,6 @@ module yl2_bank_cov #(
 
 endmodule
 
-// Verilator 5.052 keeps the bins of one instance of a covergroup's class only, so every bank
-// gets its own specialization through BANK.
+// every bank is its own specialization through BANK, because with several instances of one
+// specialization the simulator does not record the covergroup bins of each
 bind yl2_bank yl2_bank_cov #(.BANK(BANK)) u_bank_cov (.*);
