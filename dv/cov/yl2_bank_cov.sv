@@ -1,4 +1,6 @@
-module yl2_bank_cov (
+module yl2_bank_cov #(
+    parameter BANK = 0
+) (
     input clk,
     input rst_n,
 
@@ -453,4 +455,6 @@ module yl2_bank_cov (
 
 endmodule
 
-bind yl2_bank yl2_bank_cov u_bank_cov (.*);
+// every bank is its own specialization through BANK, because with several instances of one
+// specialization the simulator does not record the covergroup bins of each
+bind yl2_bank yl2_bank_cov #(.BANK(BANK)) u_bank_cov (.*);
