@@ -20,9 +20,10 @@ TESTS = {
     "xbar": "dv/unit/fabric/run.sh",
     "cport": "dv/unit/fabric/run.sh",
     "pref": "dv/unit/pref/run.sh",
+    # the fabric bench builds yl2_top around bank models and holds the I/O port bench
+    "top": "dv/unit/fabric/run.sh",
+    "iop": "dv/unit/fabric/run.sh",
     # units without a bench of their own name one entry of the top-level list
-    "top": "dv/tb/run.sh random_small SETS=32 1 2000000",
-    "iop": "dv/tb/run.sh io_order - 1 2000000",
     "csr": "dv/tb/run.sh csr_regs SETS=32 1 400000",
     "bank": "dv/tb/run.sh",
 }
@@ -120,7 +121,17 @@ def mutate(op, text, single_bits, vectors):
     return None
 
 
-def candidates(rev, path):
+def changed_lines(since, rev, path):
+    diff = subprocess.run(["git", "diff", "--unified=0", since, rev, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        count = 1 if count == "" else int(count)
+        numbers.update(range(int(start), int(start) + count))
+    return numbers
+
+
+def candidates(rev, path, keep=None):
     lines = subprocess.run(["git", "show", f"{rev}:{path}"], capture_output=True, text=True,
                            check=True).stdout.split("\n")
     unit = "lib" if "/lib/" in path else os.path.basename(path)[:-2].split("_")[1]
@@ -135,6 +146,7 @@ def candidates(rev, path):
     in_header, in_comment, continued, control = False, False, False, False
     for number, line in enumerate(lines, 1):
         code = line.strip().split("//")[0].rstrip()
+        drawable = keep is None or number in keep
         comment = line.strip()[len(code):]
         if in_comment or "/*" in code:
             in_comment = "*/" not in line and (in_comment or "/*" in code)
@@ -162,6 +174,8 @@ def candidates(rev, path):
             continue
         if not re.search(r"(?<!')\b[a-z]\w*", signals):
             continue
+        if not drawable:
+            continue
         ops = [op for op in OPERATORS if mutate(op, code, single_bits, vectors) is not None]
         if not ops:
             continue
@@ -176,12 +190,14 @@ def main():
     parser.add_argument("--per-class", type=int, default=15)
     parser.add_argument("--first-id", type=int, default=1)
     parser.add_argument("--files", default=SOURCES, help="regular expression for the paths to draw from")
+    parser.add_argument("--since", help="draw only lines added or changed after this revision")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-tree", "-r", "--name-only", args.rev, "--", "rtl"],
                            capture_output=True, text=True, check=True).stdout.split()
     paths = sorted(path for path in files if re.fullmatch(args.files, path))
-    pool = [row for path in paths for row in candidates(args.rev, path)]
+    pool = [row for path in paths
+            for row in candidates(args.rev, path, changed_lines(args.since, args.rev, path) if args.since else None)]
 
     # shuf reads its randomness from a stream fixed by the seed
     drawn = []
