@@ -100,18 +100,16 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport iop pref
+# A row that names a top-level entry builds one configuration of the whole block, with
+# MUTANT_BUILD_JOBS compile jobs, and runs that entry alone.
+MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport pref iop top csr
 MUTANT_JOBS ?= 2
-# rows that name a top-level entry, one whole-block build each, outside CI
-MUTANT_TOP_UNITS := top csr
+export MUTANT_BUILD_JOBS ?= 2
 
-.PHONY: mutants mutants-top
+.PHONY: mutants
 
 mutants:
 	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_OUT=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
-
-mutants-top:
-	MUTANT_OUT=$(abspath $(BUILD))/mutants-top bash dv/mutants/run.sh -j 1 -t 7200 -u "$(MUTANT_TOP_UNITS)"
 
 # The top-level list and the unit testbenches run with coverage on, side by side, and fail the
 # target as in make test. The report fails it too when a run left no coverage data. A unit

@@ -11,6 +11,8 @@ jobs=2
 units=""
 limit=2400
 revision=HEAD
+# compile jobs of one whole-block build
+top_build_jobs=${MUTANT_BUILD_JOBS:-2}
 while getopts "j:u:t:r:" option; do
   case $option in
     j) jobs=$OPTARG ;;
@@ -51,12 +53,20 @@ run_test() {
   local dir=$1 test=$2 fail_fast=${3:-}
   local script=${test%% *}
   if [ "$script" != "$test" ]; then
-    # a top-level row names one list entry, which runs alone in its own build
+    # a top-level row builds the one configuration of its entry and runs that entry alone
     echo "${test#* }" >"$dir/list.txt"
-    (cd "$dir/tree" && LIST="$dir/list.txt" timeout "$limit" bash "$script" "$dir/out") >"$dir/test.log" 2>&1
-  else
-    (cd "$dir/tree" && FAIL_FAST=$fail_fast timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+    (cd "$dir/tree" && LIST="$dir/list.txt" BUILD_JOBS=$top_build_jobs JOBS=1 timeout "$limit" \
+      bash "$script" "$dir/out") >"$dir/test.log" 2>&1
+    local rc=$?
+    # the verdict is read from the entry's own line, because a known issue exits 0
+    if [ $rc -eq 124 ]; then
+      echo timeout
+    else
+      entry_verdict "$dir/out/results.txt" "${test#* }"
+    fi
+    return
   fi
+  (cd "$dir/tree" && FAIL_FAST=$fail_fast timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ]; then
     echo passed
@@ -68,6 +78,19 @@ run_test() {
   else
     echo failed
   fi
+}
+
+# outcome of one list entry in the results of dv/tb/run.sh
+entry_verdict() {
+  local results=$1 name params seed line
+  read -r name params seed _ <<<"$2"
+  line=$(grep -E "^(PASS|FAIL) $name $params seed $seed " "$results" 2>/dev/null | head -1)
+  case $line in
+    PASS*) echo passed ;;
+    *"(build failed)") echo build-error ;;
+    FAIL*) echo failed ;;
+    *) echo build-error ;;
+  esac
 }
 
 # baseline folder of a test, one per script and list entry
@@ -140,8 +163,32 @@ reused_baseline() {
 
 mapfile -t tests < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
 mkdir -p "$out/base"
+
+# Every top-level entry runs in one unmodified copy, which builds each configuration once.
+top_entries=()
+for test in "${tests[@]}"; do
+  [ "${test%% *}" != "$test" ] && top_entries+=("$test")
+done
+if [ ${#top_entries[@]} -gt 0 ]; then
+  throttle
+  (
+    copy_tree "$out/base/top"
+    printf '%s\n' "${top_entries[@]#* }" >"$out/base/top/list.txt"
+    (cd "$out/base/top/tree" && LIST="$out/base/top/list.txt" BUILD_JOBS=$top_build_jobs JOBS=$top_build_jobs \
+      timeout "$limit" bash dv/tb/run.sh "$out/base/top/out") >"$out/base/top/test.log" 2>&1
+    rc=$?
+    for test in "${top_entries[@]}"; do
+      if [ $rc -eq 124 ]; then result=timeout; else result=$(entry_verdict "$out/base/top/out/results.txt" "${test#* }"); fi
+      echo "$result" >"$out/base/$(base_name "$test").result"
+      echo "baseline $test: $result"
+    done
+    prune "$out/base/top"
+  ) &
+fi
+
 for test in "${tests[@]}"; do
   name=$(base_name "$test")
+  [ "${test%% *}" != "$test" ] && continue
   if reused_baseline "$test"; then
     echo passed >"$out/base/$name.result"
     echo "baseline $test: passed in make test at $revision"
@@ -157,7 +204,11 @@ for test in "${tests[@]}"; do
 done
 wait
 
-for id in "${selected[@]}"; do
+# top-level rows take longest, so they start first
+mapfile -t ordered < <(for id in "${selected[@]}"; do
+  awk -F'\t' -v id="$id" '$1 == id { print (index($9, " ") ? 0 : 1), id }' "$table"
+done | sort -s -k1,1n | cut -d' ' -f2)
+for id in "${ordered[@]}"; do
   throttle
   run_mutant "$id" &
 done

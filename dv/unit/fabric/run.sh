@@ -70,6 +70,13 @@ fabric_tests=(
   "io 1 0"
   "pf_withdraw 1 0"
   "pf_withdraw 2 0"
+  "csr 1 0"
+)
+
+# the same bench with the prefetcher left out
+nopf_tests=(
+  "random 4 20000"
+  "csr 2 0"
 )
 
 # the I/O port alone, against a bank model and a byte reference
@@ -92,6 +99,7 @@ declare -A build_pid=()
 launch() {
   case $1 in
     fabric) build_bench fabric tb_fabric "${fabric_sources[@]}" & ;;
+    nopf) build_bench nopf tb_fabric -GPREF_EN=0 "${fabric_sources[@]}" & ;;
     iop) build_bench iop tb_iop "${iop_sources[@]}" & ;;
   esac
   build_pid[$1]=$!
@@ -109,6 +117,7 @@ await() {
 
 if [ -z "${FAIL_FAST:-}" ]; then
   launch fabric
+  launch nopf
   launch iop
 fi
 
@@ -123,17 +132,24 @@ verdict() {
   fi
 }
 
-await fabric
-for entry in "${fabric_tests[@]}"; do
-  read -r name seed cycles <<< "$entry"
-  log="$out/${name}_${seed}.log"
-  rc=0
-  "$out/fabric_obj/tb_fabric" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" +cycles="$cycles" \
-    ${cover[@]+"+verilator+coverage+file+$out/cov/fabric_${name}_$seed.dat"} > "$log" 2>&1 || rc=1
-  grep -q "^PASS $name seed $seed" "$log" || rc=1
-  verdict $rc "fabric $name seed $seed" "$log"
-done
+run_fabric() {
+  local bench=$1 prefix=$2 name seed cycles log rc
+  shift 2
+  await "$bench"
+  for entry in "$@"; do
+    read -r name seed cycles <<< "$entry"
+    log="$out/${prefix}${name}_${seed}.log"
+    rc=0
+    "$out/${bench}_obj/tb_fabric" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +test="$name" +seed="$seed" +cycles="$cycles" \
+      ${cover[@]+"+verilator+coverage+file+$out/cov/${bench}_${name}_$seed.dat"} > "$log" 2>&1 || rc=1
+    grep -q "^PASS $name seed $seed" "$log" || rc=1
+    verdict $rc "${bench} $name seed $seed" "$log"
+  done
+}
+
+run_fabric fabric "" "${fabric_tests[@]}"
+run_fabric nopf nopf_ "${nopf_tests[@]}"
 
 await iop
 for entry in "${iop_tests[@]}"; do

@@ -1,4 +1,6 @@
-module tb_fabric;
+module tb_fabric #(
+    parameter PREF_EN = 1
+);
 
   import tb_fabric_pkg::*;
 
@@ -128,7 +130,8 @@ module tb_fabric;
   logic irq;
 
   yl2_top #(
-      .IOP_EN(0)
+      .PREF_EN(PREF_EN),
+      .IOP_EN (0)
   ) u_top (
       .*
   );
@@ -911,6 +914,117 @@ module tb_fabric;
     step(2);
   endtask
 
+  // register port, driven on the rising edge and sampled on the falling one
+  task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] data, output logic [31:0] rdata,
+                            output logic error);
+    int waited = 0;
+    @(posedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= write ? data : 32'h0;
+    apb_pstrb   <= write ? 4'hf : 4'h0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!apb_pready && waited < 1000);
+    if (!apb_pready) fail($sformatf("register access to %h never ended", addr));
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    @(posedge clk);
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    apb_access(1'b1, addr, data, unused, error);
+    if (error) fail($sformatf("register write to %h ended with an error", addr));
+  endtask
+
+  task automatic apb_expect(logic [11:0] addr, logic [31:0] expected, string name);
+    logic [31:0] value;
+    logic error;
+    apb_access(1'b0, addr, 32'h0, value, error);
+    if (error) fail($sformatf("register read of %s ended with an error", name));
+    else if (value !== expected) fail($sformatf("%s reads %h, expected %h", name, value, expected));
+  endtask
+
+  // The register map of the interface specification. Read-write registers keep exactly their listed
+  // fields, and every event counter stays at zero because the bank models raise no events.
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+    string name;
+  } csr_reg_t;
+
+  task automatic check_counters(string when);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int e = 0; e < 15; e++) begin
+        logic [11:0] addr = 12'(32'h200 + 32'h80 * b + 8 * e);
+        apb_expect(addr, 32'h0, $sformatf("CNT_LO bank %0d event %0d %s", b, e, when));
+        apb_expect(addr + 12'h4, 32'h0, $sformatf("CNT_HI bank %0d event %0d %s", b, e, when));
+      end
+    end
+  endtask
+
+  task automatic test_csr();
+    csr_reg_t regs[$];
+    logic [31:0] model[$];
+    logic [31:0] build;
+    regs.push_back('{12'h010, 32'h0003_ffff, 32'h0, "CLASS_MAP"});
+    regs.push_back('{12'h014, 32'h0000_ffff, 32'h0, "WAY_MASK0"});
+    regs.push_back('{12'h018, 32'h0000_ffff, 32'h0, "WAY_MASK1"});
+    regs.push_back('{12'h01c, 32'h0000_ffff, 32'h0, "WAY_MASK2"});
+    regs.push_back('{12'h020, 32'h0000_ffff, 32'h0, "WAY_MASK3"});
+    regs.push_back('{12'h030, PREF_EN != 0 ? 32'h0000_3ff1 : 32'h0, PREF_EN != 0 ? 32'h1821 : 32'h0,
+                     "PREF_CTRL"});
+    regs.push_back('{12'h040, 32'h0000_0001, 32'h0, "SCRUB_CTRL"});
+    regs.push_back('{12'h044, 32'h00ff_ffff, 32'h0001_0000, "SCRUB_INTERVAL"});
+    regs.push_back('{12'h050, 32'hffff_ffc0, 32'h0, "MNT_ADDR_LO"});
+    regs.push_back('{12'h054, 32'h0000_ffff, 32'h0, "MNT_ADDR_HI"});
+    regs.push_back('{12'h058, 32'h000f_1ff3, 32'h0, "MNT_SETWAY"});
+    regs.push_back('{12'h084, 32'h0000_007f, 32'h0, "IRQ_ENABLE"});
+
+    // identity, build options and reset values
+    build = 32'd9 | (32'(PREF_EN != 0) << 8) | (32'd1 << 9) | (32'd1 << 10);
+    apb_expect(12'h000, 32'h594c_3201, "IDENT");
+    apb_expect(12'h004, build, "BUILD");
+    foreach (regs[i]) begin
+      apb_expect(regs[i].addr, regs[i].reset, regs[i].name);
+      model.push_back(regs[i].reset);
+    end
+    check_counters("after reset");
+
+    // random writes in random order, each followed by a read of every register
+    for (int round = 0; round < 40; round++) begin
+      int pick = $urandom_range(regs.size() - 1);
+      logic [31:0] value = $urandom();
+      // degree above 8 and intervals below 64 change meaning, so they are not written
+      if (regs[pick].name == "PREF_CTRL" && value[7:4] > 4'd8) value[7:4] = 4'd8;
+      if (regs[pick].name == "SCRUB_INTERVAL" && value[23:6] == 0) value[6] = 1'b1;
+      apb_write(regs[pick].addr, value);
+      model[pick] = value & regs[pick].mask;
+      foreach (regs[i]) apb_expect(regs[i].addr, model[i], regs[i].name);
+    end
+    if (irq) fail("irq raised with no status bit set");
+
+    // a clear leaves every counter at zero
+    apb_write(12'h090, 32'h1);
+    step(4);
+    check_counters("after a clear");
+    apb_write(12'h090, 32'h1);
+    apb_write(12'h090, 32'h1);
+    check_counters("after two clears");
+    foreach (regs[i]) apb_expect(regs[i].addr, model[i], regs[i].name);
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -967,6 +1081,7 @@ module tb_fabric;
       "window": test_window();
       "window_full": test_window_full();
       "io": test_io();
+      "csr": test_csr();
       "pf_withdraw": test_pf_withdraw();
       default: fail($sformatf("unknown test %s", test));
     endcase
