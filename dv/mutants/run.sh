@@ -4,8 +4,6 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
-table=dv/mutants/table.tsv
-waivers=dv/mutants/waivers.txt
 out=${MUTANT_OUT:-$root/build/mutants}
 jobs=2
 units=""
@@ -28,6 +26,14 @@ mkdir -p "$out"
 # every copy comes from one commit, even if a commit lands during the run
 revision=$(git rev-parse --verify "$revision^{commit}") || exit 2
 echo "revision $revision"
+
+# the rows, waivers and open survivors are read from that commit too
+table=$out/table.tsv
+waivers=$out/waivers.txt
+open_list=$out/open.txt
+git show "$revision:dv/mutants/table.tsv" >"$table" || exit 2
+git show "$revision:dv/mutants/waivers.txt" >"$waivers" 2>/dev/null || : >"$waivers"
+git show "$revision:dv/mutants/open.txt" >"$open_list" 2>/dev/null || : >"$open_list"
 
 # rows to run
 selected=()
@@ -222,7 +228,7 @@ if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
 fi
 # survivors still waiting for a test are listed as known issues and reported,
 # but do not fail the run
-open_rows=$(grep -v '^#' dv/mutants/open.txt 2>/dev/null | awk 'NF > 1 { print $1 }')
+open_rows=$(grep -v '^#' "$open_list" 2>/dev/null | awk 'NF > 1 { print $1 }')
 failed=0
 : >"$out/results.tsv"
 for id in "${selected[@]}"; do
