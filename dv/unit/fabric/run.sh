@@ -60,6 +60,7 @@ iop_sources=(
 )
 
 fabric_tests=(
+  "csr 1 0"
   "random 1 20000"
   "random 2 20000"
   "random 3 50000"
@@ -70,7 +71,6 @@ fabric_tests=(
   "io 1 0"
   "pf_withdraw 1 0"
   "pf_withdraw 2 0"
-  "csr 1 0"
 )
 
 # the same bench with the prefetcher left out
