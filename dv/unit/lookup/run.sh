@@ -11,7 +11,7 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   mkdir -p "$build/cov"
 fi
 
-tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot scrub_rate victim_merge backdoor_move"
+tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot flush_idle scrub_rate victim_merge backdoor_move"
 seeds="1 2 3"
 
 verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \

@@ -915,6 +915,7 @@ module tb_lookup;
 
   // flush and scrub observation
   bit flush_on;
+  bit flush_quiet;
   bit flush_wb_line[logic [41:0]];
   int flush_drops, flush_maint, flush_wbs;
   int scrub_reads;
@@ -1813,6 +1814,9 @@ module tb_lookup;
       if (flush_on && tp_dir_wen && !tp_cmp_done_valid) flush_drop_check();
       if (flush_done) begin
         if (!flush_on || flush_done_seen) fail("flush done without a flush");
+        if (flush_quiet)
+          for (int k = 0; k < 16; k++)
+            if (wb_busy[k]) fail($sformatf("flush done while writeback entry %0d is still busy", k));
         flush_done_seen  = 1'b1;
         flush_done_cycle = cycle;
       end
@@ -2216,6 +2220,45 @@ module tb_lookup;
       fail("flush did not drop clean, dirty and L1-held lines");
   endtask
 
+  // Flush-all with no traffic. Writebacks held back by the memory model finish after the walk,
+  // and bk_flush_done must wait for every one of them but for no entry that is free.
+  task automatic run_flush_idle();
+    int start;
+    for (int round = 0; round < 2; round++) begin
+      generate_on = 1'b1;
+      wait_cycles(4000);
+      generate_on = 1'b0;
+      drain(20000);
+      wait_cycles(200);
+      @(negedge clk);
+      for (int s = 0; s < SETS; s++)
+        for (int w = 0; w < 16; w++) flush_pending[s][w] = ref_valid[s][w];
+      flush_on = 1'b1;
+      flush_quiet = 1'b1;
+      flush_done_seen = 1'b0;
+      flush_start = 1'b1;
+      @(negedge clk);
+      flush_start = 1'b0;
+      start = cycle;
+      while (!flush_done_seen && cycle - start < 60000) wait_cycles(1);
+      if (!flush_done_seen) fail($sformatf("idle flush-all %0d did not finish", round));
+      for (int s = 0; s < SETS; s++)
+        for (int w = 0; w < 16; w++)
+          if (flush_pending[s][w])
+            fail($sformatf("line %h of set %0d way %0d present at the flush survived it",
+                           ref_line[s][w], s, w));
+      $display("idle flush %0d: %0d cycles", round, flush_done_cycle - start);
+      flush_quiet = 1'b0;
+      flush_on = 1'b0;
+    end
+    if (flush_wbs == 0) fail("idle flush wrote back no dirty line");
+
+    // refill, so the closing array comparison has valid ways
+    generate_on = 1'b1;
+    wait_cycles(3000);
+    generate_on = 1'b0;
+  endtask
+
   // Patrol scrub at the minimum interval under full traffic. Every fourth set is full
   // and the data array holds T0 in three cycles of four, so a full set takes longer
   // than one interval and the ticks that arrive meanwhile must be carried.
@@ -2447,6 +2490,13 @@ module tb_lookup;
         for (int s = 0; s < SETS; s++)
           if (s != 6) for (int t = 0; t < 2; t++) pool.push_back(line_of(s, 300 + t * 5 + s));
       end
+      "flush_idle": begin
+        wb_capacity = 4;
+        gen_percent = 90;
+        pool.delete();
+        for (int s = 0; s < SETS; s++)
+          for (int t = 0; t < 3; t++) pool.push_back(line_of(s, 300 + t * 5 + s));
+      end
       "scrub_rate": begin
         gen_percent = 90;
         pool.delete();
@@ -2484,6 +2534,7 @@ module tb_lookup;
       "wb_park": run_wb_park();
       "tag_error": run_tag_error();
       "flush_hot": run_flush_hot();
+      "flush_idle": run_flush_idle();
       "scrub_rate": run_scrub_rate();
       "victim_merge": run_victim_merge();
       "backdoor_move": run_backdoor_move();
