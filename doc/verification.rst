@@ -434,3 +434,83 @@ Verilator 5.052 names a covergroup bin by group, coverpoint and bin without the
 instance, so the bins of all instances of a checker are merged, and it ignores
 ``binsof``, so every cross bin is counted, possible or not. A ``cover
 property`` inside a generate loop is one point for all iterations.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/table.tsv``) holds deliberate test bugs. Each
+row is a one-line fault in the RTL, applied to a copy of the tree and run
+against a test that reaches its line. A mutant is never built into the
+product. The table shows whether the tests notice a plausible slip in the
+logic they cover.
+
+Rules
+~~~~~
+
+* The first 30 rows are faults on lines drawn with ``shuf`` across the units,
+  half of them in control logic. ``dv/mutants/draw.py`` draws the lines and
+  gives each one the first operator of a fixed list that applies to it.
+* Later draws only add rows. Rows m45 to m53 were drawn from the lines
+  changed after the previous draw, one control and one data line per unit.
+* The table is committed before any of its rows is run. A row leaves it only
+  when the mutant does not build or its line is gone.
+* A failure of the test in simulation is a kill, and so is the testbench's
+  cycle watchdog. A build error or a wall-clock time-out is no kill.
+* A survivor gets a new test that kills it, or is proved equivalent with eqy
+  or mcy. At most two rows can be waived. Two are (m10 and m21, reset values
+  that are never read).
+* A survivor that still waits for its test or proof is listed in
+  ``dv/mutants/open.txt`` and in the known issues of the README.
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row in CI, ``MUTANT_JOBS`` at a time. A unit
+testbench stops at its first failing case, and one that passed in
+``make coverage`` on the same commit is not run again as the baseline. Rows
+whose line no unit testbench reaches name one entry of the top-level list.
+Such a row builds the configuration of its entry once, with
+``MUTANT_BUILD_JOBS`` compile jobs, and runs only that entry. The baselines of
+these entries share one unmodified copy, which builds each configuration once.
+m38 is the only such row, because the fabric testbench, which builds
+``yl2_top`` around bank models, leaves out the I/O port whose request lane the
+row breaks. m37, m43 and m44 moved from top-level entries to the fabric
+testbench, which now has a register map case and a second build without the
+prefetcher.
+
+Results
+~~~~~~~
+
+The rows drawn after the last draw and the rows moved from top-level entries
+gave the results below. Rows m45 to m53 ran at commit a9e8654 and m37, m43 and
+m44 at commit 04156de, each with ``dv/mutants/run.sh`` and its id. m48 was
+killed afterwards by the lookup testbench's new case, run on a mutated copy.
+
+===== ======= ======= ============================ ===============================
+Row   Unit    Class   Test                         Result
+===== ======= ======= ============================ ===============================
+m37   top     control fabric, without prefetcher   killed (random, seed 4)
+m43   csr     control fabric                       killed (csr, seed 1)
+m44   csr     data    fabric                       killed (csr, seed 1)
+m45   mem     control mem                          killed (seed 11)
+m46   mem     data    mem                          killed (seed 11)
+m47   tagpipe control lookup                       killed (scrub_rate, seed 1)
+m48   tagpipe data    lookup                       killed (flush_idle, seed 1)
+m49   cport   control fabric                       killed (random, seed 1)
+m50   top     control fabric                       killed (random, seed 1)
+m51   top     data    fabric                       killed (random, seed 1)
+m52   iop     control fabric, I/O port bench       killed (directed, seed 1)
+m53   iop     data    fabric, I/O port bench       survived, open
+===== ======= ======= ============================ ===============================
+
+m48 swaps the results of ``wb_alloc_bit`` in ``yl2_tagpipe_svc``, so the
+flush drain loses the writeback entries it allocates and waits instead for the
+entry that is free. It survived the lookup testbench, whose flushes run under
+traffic that soon takes and frees that entry. The ``flush_idle`` case flushes
+with no traffic, requires ``bk_flush_done`` within 60,000 cycles, and fails
+when a writeback entry of the memory model is still busy at that pulse.
+
+m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
+It is believed equivalent, because the register is loaded again in every
+cycle in which ``split_valid_q`` is low, and every read of it is gated by
+``split_valid_q``. No proof has been run yet, so the row is open.

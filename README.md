@@ -70,8 +70,7 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make test` | unit testbenches (`dv/unit/*/run.sh`) and the top-level suite (`dv/tb/run.sh`, list in `dv/tests/list.txt`), side by side |
 | `make coverage` | `make test` with line, branch and cover-point coverage, then the report of `dv/cov/report.py` (`doc/verification.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (`doc/verification.rst`) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` whose test is a unit testbench |
-| `make mutants-top` | the rows whose test is a top-level run, one whole-block build each (not in CI) |
+| `make mutants` | every deliberate test bug of `dv/mutants/table.tsv`, each against its unit testbench or, for m38, one top-level entry |
 | `make soak` | long random runs of `dv/tests/soak.txt` (not in CI) |
 | `make model` | the Murphi models with rumur (not in CI) |
 | `make synth` | full-design synthesis for ASAP7 and timing at 2,353 ps (not in CI, see below) |
@@ -215,15 +214,14 @@ Targets and features not yet met:
   rules as assumptions. Crossbar credits are proved for core 0, and the I/O
   port's request credits are covered by no proof. The I/O port's same-ID read
   order has no proof.
-- Mutants: the rows of the top level and `yl2_csr` (m37, m38, m43, m44) name
-  top-level tests and run only under `make mutants-top`, which was not run
-  this time. m37 now names `random_small` with all four options left out,
-  where the memory read check killed it. m06, m02 and m36 are killed by new
-  cases of the miss, lookup and fabric testbenches. m16 is the one open
-  survivor (`dv/mutants/open.txt`): eqy proved every partition it reached and
-  timed out on one. No rows have been drawn yet for the RTL changed since the
-  last draw (the writeback slots, the flush and scrub rules, the eviction lane
-  and the I/O transaction table).
+- Mutants: every row runs in `make mutants`. m37, m43 and m44 moved to the
+  fabric testbench, whose build without the prefetcher and whose register map
+  case kill them, so m38 is the one row that builds the whole block. Rows m45
+  to m53 were drawn from the RTL changed since the previous draw. m48 survived
+  until the lookup testbench gained a flush with no traffic. m16 and m53 are
+  open survivors (`dv/mutants/open.txt`), both believed equivalent. eqy
+  proved every partition of m16 it reached and timed out on one, and no proof
+  of m53 has been run.
 - `.ci/run` has not been timed on two cores since coverage and formal joined
   it (59 minutes 18 seconds before, against the 120-minute limit).
 
