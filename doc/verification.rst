@@ -510,6 +510,18 @@ traffic that soon takes and frees that entry. The ``flush_idle`` case flushes
 with no traffic, requires ``bk_flush_done`` within 60,000 cycles, and fails
 when a writeback entry of the memory model is still busy at that pulse.
 
+One ``make mutants`` run (``MUTANT_JOBS=2``, one build slot) was started at
+commit 2a26040 on the shared machine, at a load average of about 22, and was
+stopped unfinished at the deadline after 39 minutes. Its eight baselines
+passed in about 20 minutes. The top-level baseline build of the 32-set
+default configuration took 950 s of wall time and 616 CPU-seconds, and the
+build of m38 took 994 s and 541 CPU-seconds with a peak of 1.0 GB, so ccache
+saved little on the whole-block build. m38 was killed in 47 s of simulation,
+when an I/O transaction stayed outstanding for 20,000 cycles. Rows m01 to m09,
+m11, m12, m14 and m15 were killed and m10, which is waived, survived. The
+other rows were not reached, so the run gave no total time and no result for
+the target.
+
 m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
 It is believed equivalent, because the register is loaded again in every
 cycle in which ``split_valid_q`` is low, and every read of it is gated by
