@@ -512,7 +512,7 @@ when a writeback entry of the memory model is still busy at that pulse.
 
 One ``make mutants`` run (``MUTANT_JOBS=2``, one build slot) was started at
 commit 2a26040 on the shared machine, at a load average of about 22, and was
-stopped unfinished at the deadline after 39 minutes. Its eight baselines
+stopped unfinished after 40 minutes. Its eight baselines
 passed in about 20 minutes. The top-level baseline build of the 32-set
 default configuration took 950 s of wall time and 616 CPU-seconds, and the
 build of m38 took 994 s and 541 CPU-seconds with a peak of 1.0 GB, so ccache

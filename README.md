@@ -222,7 +222,7 @@ Targets and features not yet met:
   open survivors (`dv/mutants/open.txt`), both believed equivalent. eqy
   proved every partition of m16 it reached and timed out on one, and no proof
   of m53 has been run. The one `make mutants` run with m38 in it was stopped
-  unfinished after 39 minutes on a loaded machine (m38 killed, its build 541
+  unfinished after 40 minutes on a loaded machine (m38 killed, its build 541
   CPU-seconds), so the time of the target in CI is not known.
 - `.ci/run` has not been timed on two cores since coverage and formal joined
   it (59 minutes 18 seconds before, against the 120-minute limit).
