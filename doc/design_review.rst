@@ -5,7 +5,11 @@ The microarchitecture was reviewed before design work for faults that can be
 shown with a concrete case: operations that meet on one line or resource, full
 queues, errors, resets and the budgets. A second review covered the fixes. A
 third review covered the 32-entry writeback buffer behind 16 write slots, the
-flush and scrub progress rules and the budget table of the streaming target. The
+flush and scrub progress rules and the budget table of the streaming target. A
+fourth review covered a re-staging of the lookup pipeline for 425 MHz (set
+spacing at T0, victim choice in T2, the row write select and the snoop block
+registered a cycle early). That re-staging failed top-level tests and was not
+adopted, so its rows below record the faults for a later attempt. The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -190,3 +194,31 @@ issues.
      - Early release was built, failed ``io_random`` with stale reads and was
        withdrawn, so the plan keeps retirement after the completion write.
      - ``io_random``
+   * - Re-staging plan: a row write held in flops is matched only against the
+       lookups then in T2 and T3, so a lookup in T1 during the write (read
+       before it) would miss it, and two cores would both be granted E.
+     - high
+     - Not adopted. In the present pipeline ``yl2_dir`` merges the write of
+       the cycle into the row it reads out, and a plan that registers the
+       write select must state that merge.
+     - ``same_set_back_to_back``, ``back_to_back``
+   * - Re-staging plan: with set spacing, replays keep arrival order only
+       among requests eligible in that cycle, and a grant chosen in the first
+       cycle of a snoop wait may leave before or after the snoop.
+     - low
+     - Not adopted. Both rules must be stated if set spacing returns.
+     - ``grant_snoop``
+   * - A read of a line whose writeback gets a B error after the line was
+       forwarded, or after the B, returns the old memory value with OKAY. The
+       specification gives only the error log entry.
+     - medium
+     - None yet. The interface must state that the memory value of such a
+       line is undefined, and the reference model must stop checking it.
+     - ``wb_b_error`` (relies on the memory model keeping the data, listed)
+   * - The streaming budget does not close on its own measurements: replays of
+       parked dirty-victim misses push T0 demand past one lookup per cycle,
+       and writeback entries live about 130 cycles, not 70.
+     - medium
+     - None yet. In ``perf_stream`` the 16 write slots bound the dirty
+       passes (listed).
+     - ``perf_stream`` (known issue)
