@@ -154,9 +154,10 @@ coverage:
 
 .PHONY: synth
 
-# full design on ASAP7, outside CI
+# Full design on ASAP7, or one bank alone with BANK_SETS=128. Outside CI.
+BANK_SETS ?=
 synth:
-	bash syn/run.sh $(BUILD)/synth
+	SYNTH_BANK_SETS=$(BANK_SETS) bash syn/run.sh $(BUILD)/synth$(if $(BANK_SETS),_bank)
 
 .PHONY: pnr pnr-report
 

@@ -1,5 +1,3 @@
-current_design yl2_top
-
 set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
 

@@ -1,9 +1,10 @@
-# usage: sta -no_init -exit sta.tcl, with YL2_NETLIST, YL2_SDC and YL2_LIBS set
+# usage: sta -no_init -exit sta.tcl, with YL2_NETLIST, YL2_TOP, YL2_SDC and
+# YL2_LIBS set
 foreach lib $::env(YL2_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(YL2_NETLIST)
-link_design yl2_top
+link_design $::env(YL2_TOP)
 read_sdc $::env(YL2_SDC)
 
 # The reset tree is built at clock tree synthesis, so before placement only
@@ -30,6 +31,45 @@ group_path -name reg2out -from $registers -to $outputs
 group_path -name ram2out -from $macros -to $outputs
 group_path -name in2out -from $inputs -to $outputs
 set groups {reg2reg reg2ram ram2reg ram2ram in2reg in2ram reg2out ram2out in2out}
+
+# The unit of a pin is its instance path without the cell name. Yosys joins
+# the levels it flattened with dots and OpenSTA the kept ones with slashes.
+proc unit_of {pin} {
+  set name [string map {\\ ""} [get_full_name [get_property $pin instance]]]
+  set levels [split $name "/."]
+  set units {}
+  foreach level [lrange $levels 0 end-1] {
+    if {[string match u_* $level] || [string match gen_* $level]} {
+      lappend units $level
+    }
+  }
+  if {[llength $units] == 0} {
+    return $::env(YL2_TOP)
+  }
+  return [join $units .]
+}
+
+proc units_of {path} {
+  set chain {}
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port]} {
+      continue
+    }
+    set unit [unit_of $pin]
+    if {[lindex $chain end] ne $unit} {
+      lappend chain $unit
+    }
+  }
+  return [join $chain " > "]
+}
+
+proc path_line {prefix path} {
+  format "%s slack %.1f from %s to %s through %s" $prefix \
+    [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]] [units_of $path]
+}
 
 # cells and area
 set cell_count 0
@@ -74,29 +114,33 @@ foreach group $groups {
 }
 puts [format "design wns %.1f tns %.1f" [worst_slack -max] [total_negative_slack -max]]
 
-# ten worst paths over all groups
+# worst endpoints over all groups and in each group
+set path_count [expr {[info exists ::env(YL2_PATHS)] ? $::env(YL2_PATHS) : 20}]
 puts "== worst paths"
-set paths [find_timing_paths -path_delay max -group_path_count 10 \
+set paths [find_timing_paths -path_delay max -group_path_count $path_count \
   -endpoint_path_count 1 -sort_by_slack]
 set ranked [lsort -real -index 0 [lmap path $paths {
-  list [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]] $path
+  list [get_property $path slack] $path
 }]]
 set rank 0
-foreach entry [lrange $ranked 0 9] {
+foreach entry [lrange $ranked 0 [expr {$path_count - 1}]] {
   incr rank
-  lassign $entry slack start end
-  puts [format "path %d slack %.1f from %s to %s" $rank $slack $start $end]
+  puts [path_line "path $rank" [lindex $entry 1]]
 }
 
-puts "== worst path per path group"
+puts "== worst paths per path group"
+foreach group $groups {
+  set rank 0
+  foreach path [find_timing_paths -path_delay max -path_group $group \
+      -group_path_count 5 -endpoint_path_count 1] {
+    incr rank
+    puts [path_line "$group $rank" $path]
+  }
+}
+
+puts "== worst path per path group in full"
 report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
   -format full -fields {fanout}
-
-puts "== worst paths in full"
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack -format full -fields {fanout}
 
 puts "== worst hold endpoints"
 report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end
