@@ -13,6 +13,7 @@ export SDC_FILE = $(YL2_SRC)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_BLACKBOXES = $(YL2_BLACKBOXES)
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 export SYNTH_CANONICALIZE_TCL = $(YL2_SRC)/syn/canonicalize.tcl
 
 # Modules above about 1,000 gates are kept and mapped one at a time, so abc
