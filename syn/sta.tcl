@@ -34,8 +34,8 @@ set groups {reg2reg reg2ram ram2reg ram2ram in2reg in2ram reg2out ram2out in2out
 
 # The unit of a pin is its instance path without the cell name. Yosys joins
 # the levels it flattened with dots and OpenSTA the kept ones with slashes.
-proc unit_of {pin} {
-  set name [string map {\\ ""} [get_full_name [get_property $pin instance]]]
+proc unit_of {cell} {
+  set name [string map {\\ ""} [get_full_name $cell]]
   set levels [split $name "/."]
   set units {}
   foreach level [lrange $levels 0 end-1] {
@@ -52,11 +52,11 @@ proc unit_of {pin} {
 proc units_of {path} {
   set chain {}
   foreach point [get_property $path points] {
-    set pin [get_property $point pin]
-    if {[get_property $pin is_port]} {
+    set cell [get_cells -quiet -of_objects [get_property $point pin]]
+    if {[llength $cell] == 0 || [get_property $cell is_hierarchical]} {
       continue
     }
-    set unit [unit_of $pin]
+    set unit [unit_of $cell]
     if {[lindex $chain end] ne $unit} {
       lappend chain $unit
     }
