@@ -74,7 +74,7 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make mutants-top` | the rows whose test is a top-level run, one whole-block build each (not in CI) |
 | `make soak` | long random runs of `dv/tests/soak.txt` (not in CI) |
 | `make model` | the Murphi models with rumur (not in CI) |
-| `make synth` | full-design synthesis for ASAP7 and timing at 2,353 ps (not in CI, see below) |
+| `make synth` | synthesis of the full design for ASAP7 and timing at 2,353 ps, or of one bank alone with `BANK_SETS=128` (not in CI, `syn/README.rst`) |
 | `make pnr` | place and route of one bank at 128 sets for ASAP7, unit by unit (`UNIT=yl2_snoop` for one), and the report of each unit (not in CI, `syn/README.rst`) |
 | `make netlist-test`, `make netlist-reset` | the synthesized `yl2_snoop` netlist in the miss unit testbench, and out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
 
@@ -181,12 +181,18 @@ Targets and features not yet met:
   through `yl2_snoop` and the input queue pick to the directory tag RAM
   address. A synthesis of the RTL of the previous landing was started and
   had not finished Yosys after three hours, so it has no figures.
-- `make synth` takes about three hours: Yosys 2.5 hours (slang makes one
-  module per instance, so each bank is mapped four times), OpenROAD buffering
-  36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB.
-  `SYNTH_RETIME=1` repeats only the buffering and timing on an existing run
-  folder. Nothing is placed, so the buffer trees of high-fanout nets have zero
-  wire length, and hold is not checked at the fast corner.
+- `make synth` used to take about three hours (Yosys 2.5 hours, because slang
+  made one module per instance and each bank was mapped on its own, OpenROAD
+  buffering 36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB). It now
+  synthesizes one bank and the rest of the design in two Yosys runs side by
+  side, buffers each alone and times the joined netlist, in which the bank
+  netlist stands for all four banks (`syn/README.rst`). Banks 1 to 3 are
+  therefore timed with the two bank bits of bank 0 in the flush, scrub and
+  maintenance line addresses. A full run of the new flow has not finished yet,
+  so the figures above are still those of the earlier flow.
+  `make synth BANK_SETS=128` takes one bank alone. Nothing is placed, so the
+  buffer trees of high-fanout nets have zero wire length, and hold is not
+  checked at the fast corner.
 - `make pnr`: two of the seven bank units are routed, with every net routed
   and no DRC violation, and both fail setup at the slow corner on paths from
   an input to an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to
@@ -274,6 +280,12 @@ Weaknesses found and not yet fixed:
 - At (21,15), the directory state code, about 2.4% of double errors decode as
   the poison pattern. Both are treated as uncorrectable, so the outcome is the
   same.
+- In the synthesis flow, Yosys reports ten bits of `yl2_mshr` as used but
+  undriven after its memory pass. They are the entry fields `ent_src`,
+  `ent_opc` and `ent_gst` read for the snoop grant header (`snp_gnt_hdr_q`).
+  The flow ties undriven bits to zero, so these bits are constant in the
+  netlist and their paths are missing from the timing report. Whether slang
+  or Yosys is at fault is not found.
 - The ASAP7 platform's `fakeregfile_128x64.v` model does not match its LEF and
   Liberty, so the project's own model follows the Liberty pins.
 - The Murphi models are cut down to run within five minutes: the message
