@@ -283,8 +283,8 @@ Weaknesses found and not yet fixed:
 - In the synthesis flow, Yosys reports ten bits of `yl2_mshr` as used but
   undriven after its memory pass. They are the entry fields `ent_src`,
   `ent_opc` and `ent_gst` read for the snoop grant header (`snp_gnt_hdr_q`).
-  The flow ties undriven bits to zero, so these bits are constant in the
-  netlist and their paths are missing from the timing report. Whether slang
+  In the netlist these bits are not driven by the entry fields, so their
+  paths are missing from the timing report. Whether slang
   or Yosys is at fault is not found.
 - The ASAP7 platform's `fakeregfile_128x64.v` model does not match its LEF and
   Liberty, so the project's own model follows the Liberty pins.
