@@ -134,7 +134,7 @@ dont_use=$(setting DONT_USE_CELLS)
 
 buffer() {
   local part=$1 top=yl2_top part_libs=$libs part_lefs=$lefs abstract=
-  local start
+  local start netlist
   start=$(date +%s)
   if [ "$part" = bank ]; then
     top=yl2_bank
@@ -143,10 +143,12 @@ buffer() {
     part_libs="$libs $run/yl2_bank.lib"
     part_lefs="$lefs $run/yl2_bank.lef"
   fi
+  netlist=$(netlist_of "$part")
+  [ "$part" = bank ] || netlist=$run/rest.v
   (
     ulimit -v "${TIMING_MEMORY_KB:-6291456}"
     [ -z "$abstract" ] || export YL2_ABSTRACT=$abstract
-    YL2_NETLIST=$(netlist_of "$part") YL2_TOP=$top \
+    YL2_NETLIST=$netlist YL2_TOP=$top \
       YL2_SDC=$src/syn/constraint.sdc YL2_LIBS=$part_libs YL2_LEFS=$part_lefs \
       YL2_DONT_USE=$dont_use YL2_BUFFERED=$run/${part}_buffered.v \
       openroad -no_init -exit "$src/syn/buffer.tcl"
@@ -158,7 +160,19 @@ buffer() {
   elapsed "buffering of the $part" "$start"
 }
 
-# The rest is buffered around an abstract of the buffered bank.
+# The rest is buffered around an abstract of the buffered bank. OpenSTA
+# reads no parameter values, so those of the bank instances are dropped.
+if [ -z "$bank_sets" ]; then
+  awk '/^ *yl2_bank #\($/ { skip = 1; next }
+    skip && /^ *\) / { sub(/^ *\)/, "  yl2_bank"); skip = 0 }
+    !skip { print }' "$(netlist_of rest)" >"$run/rest.v"
+  banks=$(grep -c '^ *yl2_bank ' "$run/rest.v" || true)
+  [ "$banks" = 4 ] || {
+    echo "FAIL $run/rest.v holds $banks bank instances instead of 4"
+    exit 1
+  }
+fi
+
 for part in $parts; do
   buffer "$part"
 done
