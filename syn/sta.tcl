@@ -52,8 +52,9 @@ proc unit_of {cell} {
 proc units_of {path} {
   set chain {}
   foreach point [get_property $path points] {
-    set cell [get_cells -quiet -of_objects [get_property $point pin]]
-    if {[llength $cell] == 0 || [get_property $cell is_hierarchical]} {
+    # a port pin of an input path has no cell and is skipped
+    if {[catch {get_cells -quiet -of_objects [get_property $point pin]} cell]
+        || [llength $cell] == 0 || [get_property $cell is_hierarchical]} {
       continue
     }
     set unit [unit_of $cell]
