@@ -91,7 +91,8 @@ build_bench() {
   shift 2
   verilator --binary --assert --timing --x-initial unique \
     --top-module "$top" +incdir+rtl/include \
-    --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 -CFLAGS "${OPT:--O1}" \
+    --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 \
+    -MAKEFLAGS "OPT_FAST=${OPT:--O1}" -MAKEFLAGS "OPT_GLOBAL=${OPT:--O1}" -MAKEFLAGS "OPT_SLOW=-O0" \
     ${cover[@]+"${cover[@]}"} "$@" > "$out/${name}_build.log" 2>&1
 }
 

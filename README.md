@@ -79,7 +79,8 @@ protocol models `doc/protocol_model.rst` and the design review
 
 `.ci/run` installs the packages it needs and runs `make lint` first. It then
 runs `make coverage`, which is `make test` with coverage on, beside
-`make elab` and `make formal` at a lower priority, and `make mutants` last.
+`make elab` at a lower priority, then `make formal` with as many proofs at
+once as there are cores, and `make mutants` last.
 It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 yices, bitwuzla and boolector, Icarus Verilog, ccache and a C compiler.
 Every Verilator C++ compile goes through ccache, whose cache is kept in
@@ -216,7 +217,10 @@ Targets and features not yet met:
   `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
   buffers on the data inputs of their macros could not all be placed, and were
   continued from placement with the port delays moved by a 300 ps clock
-  tree insertion delay of the neighbouring units. They had not finished, and
+  tree insertion delay of the neighbouring units. The layout of `yl2_dir`
+  reached detailed routing, where after 30 minutes the first iteration was 40%
+  done with 1,319 violations and the router held 8.9 GB, and it was stopped
+  to free memory for a CI run. That of `yl2_mem` had not finished, and
   `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
   `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too large
   to route on these machines and must be split in the RTL. The logic of
