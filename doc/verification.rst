@@ -367,12 +367,10 @@ half of ``make test``.
 Measured
 ~~~~~~~~
 
-The figures below come from one run of the list in three of the four
-configurations (86 of 88 entries) and the lib, mem, miss, lookup, pref and
-data unit testbenches. The two entries of the build with 32 sets and no option,
-and the fabric unit testbench, were not run with coverage. The three
-``csr_regs`` entries ran from a copy of the tree without ``sw/`` and failed on
-the missing register header, so they add only their first cycles.
+The figures below come from the ``make coverage`` step of one ``.ci/run`` on a
+fresh clone: the whole top-level list in its four configurations (104 entries
+passed and ``perf_stream`` failed as a listed known issue) and the unit
+testbenches, of which the lookup testbench ran without coverage.
 
 .. list-table::
    :header-rows: 1
@@ -381,47 +379,22 @@ the missing register header, so they add only their first cycles.
      - measured
      - target
    * - lines of ``rtl``
-     - 3,192 of 3,223, 99.0%
+     - 3,228 of 3,264, 98.9%
      - 90%
    * - branch arms of ``rtl``
-     - 1,443 of 1,466, 98.4%
+     - 1,483 of 1,507, 98.4%
      - 90%
    * - cover points and bins of ``dv/cov``
-     - 756 of 872, 86.7%
-     - none stated
+     - 808 of 827, 97.7% (48 excluded)
+     - every point
    * - file under 90%
      - ``yl2_ram_sp`` lines 76.9% (10 of 13)
      - 90%
 
-A later run, after the cover point fixes and with the tests of
-``cover_tests.svh``, built the default configuration alone with ``COVERAGE=1
-dv/tb/run.sh`` and ran its entries of the list except ``perf_stream``.
-``flush_hot_set`` and ``scrub_rate_traffic`` were stopped before the end, and
-the other 74 entries passed and make up the figures. The unit testbenches and
-the other three configurations were not run, so the bins that need a build
-without the atomic ALU (the refused Atomic) or the 32-set scrub tests stay
-unhit here. This build had the covergroup fault described under Cover points,
-so the bank and tag pipeline covergroups do not show the samples of every
-bank. No coverage build has been made since the fix.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - measured
-     - target
-   * - lines of ``rtl``
-     - 3,178 of 3,227, 98.5%
-     - 90%
-   * - branch arms of ``rtl``
-     - 1,445 of 1,484, 97.4%
-     - 90%
-   * - cover points and bins of ``dv/cov``
-     - 790 of 820, 96.3% (47 excluded)
-     - every point
-   * - file under 90%
-     - ``yl2_tagpipe_svc`` branches 88.0% (132 of 150)
-     - 90%
+The report names the 19 unhit points and bins. SnoopDowngrade to two or more
+cores, which an earlier build showed as hit, is unhit once the bank checkers
+take the bank number as a parameter, so those samples came from the
+covergroup fault.
 
 Exclusions
 ~~~~~~~~~~

@@ -105,10 +105,10 @@ Verilator compiles each of them once instead of inlining it at every call.
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
-| line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,222 of 3,252 line points), top-level list alone | `make coverage` |
-| branch coverage of `rtl/` | 90% | 98.5% (1,475 of 1,498 branch arms), top-level list alone | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 790 of 820 points and bins (96.3%) with 47 ruled out by the specification and excluded, default configuration alone (74 entries of the list, see Known issues) | `COVERAGE=1 dv/tb/run.sh`, `dv/cov/report.py` |
-| formal proofs | every proof complete or bounded with its depth | 21 proofs pass in 1,750 s on a loaded machine, 19 complete, one bounded at 12 cycles and one at 10 (`doc/verification.rst`) | `make formal` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 98.9% (3,228 of 3,264 lines), top-level list and unit testbenches | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.4% (1,483 of 1,507 branch arms), top-level list and unit testbenches | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 808 of 827 points and bins (97.7%), 48 more excluded as impossible (see Known issues) | `make coverage` |
+| formal proofs | every proof complete or bounded with its depth | 21 proofs pass in 125 s with six at once (676 CPU-seconds) in `.ci/run`, 19 complete, one bounded at 12 cycles and one at 10 (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | not yet measured on this version (19 minutes 28 seconds on the previous one, without coverage and formal) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
@@ -228,40 +228,22 @@ Targets and features not yet met:
   of `yl2_data` (54,465 cells, about half of it in the four line buffer
   selects of the sub-banks) must be split further. Synthesis of `yl2_mshr`
   skips FSM recoding, which did not finish on its grant index registers.
-- Coverage: the cover point figure in the table comes from a coverage build of
-  the default configuration that ran 74 of the 77 entries of the list in that
-  configuration to the end (`perf_stream` was left out, `flush_hot_set` and
-  `scrub_rate_traffic` were stopped), the seven `cover_*` tests among them,
-  and no unit testbench. All 74 passed. The same run measured 98.5% of lines
-  (3,178 of 3,227) and 97.4% of branch arms (1,445 of 1,484) of `rtl/`. In
-  that build the bank and tag pipeline covergroups did not record the samples
-  of every bank, a Verilator fault with several instances of one module (in a
-  small case, two instances gave the counts of the first and one sample that
-  neither made). The checkers now take the bank number as a parameter, which a
-  small Verilator case confirmed, but no coverage build of the testbench has
-  been made with that change, so its figures are not yet measured. Of the 30
-  points and bins left unhit, the refused Atomic (three bins) needs the build
-  without options and the scrub tick the 32-set tests, which were not run.
-  Nine were made by tests in banks 1 to 3, so the fault may have hidden them:
-  the write-response kind of the error log (`wb_b_error`, `csr_err_log`), the
-  two bins of snoops to eight cores, an I/O read and an I/O write of a line
-  with eight sharers (`cover_all_sharers`), and the four state array bins of
-  `tagpipe_ecc_cg` without a repeat (`cover_ecc_replay`). The rest are ECC
-  errors seen by a lookup repeated after an ECC error and the related
-  `ecc_replay_then_continue` and `ecc_stale_seen` points, SnoopDowngrade to
-  five or more cores, EvictDirty against three to seven sharers, poisoned
-  grants of ReadUnique and Upgrade, a poisoned snoop response, a corrected and
-  an uncorrectable data word in one cycle, a lost error, DECERR on a memory
-  read and a refused push into the I/O read data queue. `cover_ecc_replay`
-  makes a correctable tag and state error come back every cycle, and the event
-  counters show that the repeated lookup did not count it again, so the repeat
-  appears to read the corrected row through the bypass. Impossible cross bins
-  are now excluded by name in `dv/cov/exclusions.txt`, each with its reason,
-  and the report lists any excluded bin that is hit. SnoopDowngrade to two to
-  four cores, which the grant table does not call for, was hit (100 times in
-  the run above, from `smoke` and `atomics` among others), so those bins are
-  not excluded. Whether the design sends such snoops or the covergroup fault
-  made them up is not yet known.
+- Coverage: 19 of the 827 cover points and bins of `dv/cov` that are not
+  excluded were not hit in the `make coverage` run of `.ci/run` (the report
+  names each). They are SnoopDowngrade to two or more cores (three bins, which
+  the grant table does not call for, but which are not yet excluded), a
+  corrected and an uncorrectable data word in one cycle, a lost error, DECERR
+  on a memory read, the full and refused-push points of the W order queue of
+  `yl2_mem` and of a core's grant data buffer, a refused push into the I/O read
+  data queue, the replay after each ECC error kind and the lookup that then
+  continues (six points: `cover_ecc_replay` makes the error come back every
+  cycle, but the repeated lookup reads the corrected row), poisoned grants of
+  ReadUnique and Upgrade, and a poisoned snoop response. The lookup unit
+  testbench adds no data (see the weakness list). Bins that cannot occur are
+  excluded by name in `dv/cov/exclusions.txt` (48), each with its reason.
+  `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as a parameter,
+  because Verilator 5.052 drops the covergroup samples of all but one
+  instance of a module specialization.
 - Formal: the retirement bound of the miss entries is not proved (a bounded
   run reached 9 of the 34 steps it needs) and is checked in simulation only.
   The proof that no two miss entries hold one line is bounded at 10 cycles
@@ -294,8 +276,8 @@ Weaknesses found and not yet fixed:
   `iop_order`). Run beside the test step on a loaded machine, `mshr_unique`
   hit its limit and `iop_order` took 582 s against 86 s alone, so `.ci/run`
   now runs them after the test step. With one crossbar task per source the
-  target took 1,750 s at a load average of 23 to 28, far above the five
-  minutes it should take, and it was not timed on an idle machine.
+  target took 1,750 s at a load average of 23 to 28 and 125 s in `.ci/run`
+  with six proofs at once.
 
 - Design review, open rows (`doc/design_review.rst`): no directed case puts a
   B response between the two beats of a read forwarded from a writeback line;
