@@ -109,7 +109,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | branch coverage of `rtl/` | 90% | 98.4% (1,483 of 1,507 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 808 of 827 points and bins (97.7%), 48 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 21 proofs pass in 125 s with six at once (676 CPU-seconds) in `.ci/run`, 19 complete, one bounded at 12 cycles and one at 10 (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | not yet measured on this version (19 minutes 28 seconds on the previous one, without coverage and formal) | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 55 minutes 12 seconds, with the steps sized for six cores and a layout holding two of the eight (lint 57 s, coverage 1,673 s with elab beside it, formal 125 s, mutants 1,455 s), 15,036 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of an earlier landing | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
@@ -259,11 +259,18 @@ Targets and features not yet met:
   until the lookup testbench gained a flush with no traffic. eqy proves m16
   equivalent in every partition (`dv/mutants/eqy/run.sh m16`, 1,981 s on a
   loaded machine, listed in `dv/mutants/equivalent.txt`). m53 is the one open
-  survivor (`dv/mutants/open.txt`), believed equivalent, with no proof run. The one `make mutants` run with m38 in it was stopped
-  unfinished after 40 minutes on a loaded machine (m38 killed, its build 541
-  CPU-seconds), so the time of the target in CI is not known.
-- `.ci/run` has not been timed on two cores since coverage and formal joined
-  it (59 minutes 18 seconds before, against the 120-minute limit).
+  survivor (`dv/mutants/open.txt`), believed equivalent, with no complete
+  proof. In the `.ci/run` above, 48 of the 52 rows were killed, m10 and m21
+  (waived) and m16 (proved equivalent) survived, and m53 survived as the open
+  row.
+- `.ci/run` is too slow for two cores. Its steps took 15,036 CPU-seconds on
+  eight cores (mutants 6,886, coverage 6,952, formal 695, elab 392, lint 111),
+  which is at least 125 minutes on two cores, over the 120-minute limit. The
+  suite of the previous version, run pinned to two cores, took 6,079 s and
+  failed because `make elab` (9.1 GB peak) was stopped by the out-of-memory
+  killer while other work shared the machine. The mutant rows of the fabric
+  testbench each build all three of its benches, and the 30 eight-core
+  minutes target is also missed.
 
 Weaknesses found and not yet fixed:
 
