@@ -122,19 +122,8 @@ run_mutant() {
   copy_tree "$dir"
 
   # apply on the drawn line, or on the nearest line that still holds the old text
-  if ! OLD=$old NEW=$new awk -v target="$line" '
-    { text[NR] = $0 }
-    END {
-      for (i = 1; i <= NR; i++) {
-        distance = i > target ? i - target : target - i
-        if (index(text[i], ENVIRON["OLD"]) && (!found || distance < best)) { found = i; best = distance }
-      }
-      if (!found) exit 1
-      at = index(text[found], ENVIRON["OLD"])
-      text[found] = substr(text[found], 1, at - 1) ENVIRON["NEW"] substr(text[found], at + length(ENVIRON["OLD"]))
-      for (i = 1; i <= NR; i++) print text[i] > FILENAME ".mutant"
-      print found > FILENAME ".line"
-    }' "$dir/tree/$file" || cmp -s "$dir/tree/$file" "$dir/tree/$file.mutant"; then
+  if ! OLD=$old NEW=$new awk -v target="$line" -f "$root/dv/mutants/apply.awk" "$dir/tree/$file" ||
+    cmp -s "$dir/tree/$file" "$dir/tree/$file.mutant"; then
     status=line-gone
   else
     mv "$dir/tree/$file.mutant" "$dir/tree/$file"

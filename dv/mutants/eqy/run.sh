@@ -26,19 +26,7 @@ rm -rf "$dir"
 mkdir -p "$dir/gold" "$dir/gate"
 cp -r "$root/rtl" "$dir/gold/"
 cp -r "$root/rtl" "$dir/gate/"
-if ! OLD=$old NEW=$new awk -v target="$line" '
-  { text[NR] = $0 }
-  END {
-    for (i = 1; i <= NR; i++) {
-      distance = i > target ? i - target : target - i
-      if (index(text[i], ENVIRON["OLD"]) && (!found || distance < best)) { found = i; best = distance }
-    }
-    if (!found) exit 1
-    at = index(text[found], ENVIRON["OLD"])
-    text[found] = substr(text[found], 1, at - 1) ENVIRON["NEW"] substr(text[found], at + length(ENVIRON["OLD"]))
-    for (i = 1; i <= NR; i++) print text[i] > FILENAME ".mutant"
-    print found > FILENAME ".line"
-  }' "$dir/gate/$file"; then
+if ! OLD=$old NEW=$new awk -v target="$line" -f "$root/dv/mutants/apply.awk" "$dir/gate/$file"; then
   echo "FAIL $id (line gone)"
   exit 1
 fi
