@@ -1,13 +1,13 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 timeout 600
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --top yl2_iop_read_order_formal yl2_iop_read_order_formal.sv yl2_iop_rd.v yl2_iop_table.v yl2_iop_check.v yl2_iop_beat.v yl2_fifo.v yl2_ram_1r1w.v
+read_slang --top yl2_iop_read_order_formal yl2_iop_read_order_formal.sv -f rtl/yl2.f
 prep -top yl2_iop_read_order_formal
 cutpoint w:u_rd.rob_rdata
 memory_map
@@ -18,11 +18,4 @@ setundef -anyseq
 
 [files]
 yl2_iop_read_order_formal.sv
-../../rtl/include/yl2_defs.vh
-../../rtl/include/yl2_iop_func.vh
-../../rtl/iop/yl2_iop_rd.v
-../../rtl/iop/yl2_iop_table.v
-../../rtl/iop/yl2_iop_check.v
-../../rtl/iop/yl2_iop_beat.v
-../../rtl/lib/yl2_fifo.v
-../../rtl/lib/yl2_ram_1r1w.v
+rtl ../../rtl

@@ -3,7 +3,7 @@ module yl2_mshr_unique_formal (
     input rst_n,
 
     // tag pipeline
-    input [41:0] tp_cam_line_t2,
+    input [5:0] cam_line_t2,
     input tp_alloc_go_t3,
     input [1:0] tp_alloc_kind_t3,
     input [3:0] tp_alloc_way_t3,
@@ -16,7 +16,7 @@ module yl2_mshr_unique_formal (
     input [14:0] tp_alloc_dir_t3,
     input [7:0] tp_alloc_snp_targets_t3,
     input tp_alloc_victim_t3,
-    input [41:0] tp_alloc_victim_line_t3,
+    input [5:0] victim_line_t3,
     input [14:0] tp_alloc_victim_dir_t3,
     input tp_alloc_wb_t3,
     input tp_cmp_ready,
@@ -29,6 +29,7 @@ module yl2_mshr_unique_formal (
     input mm_rd_ready,
     input mm_fill_valid,
     input [4:0] mm_fill_id,
+    input mm_fill_beat,
     input dt_ms_ready,
     input sn_snp_ready,
     input sn_done_go,
@@ -52,18 +53,16 @@ module yl2_mshr_unique_formal (
     else assume (rst_n);
   end
 
+  // lines are drawn from 64 values, enough to fill every entry
+  wire [41:0] tp_cam_line_t2 = {36'd0, cam_line_t2};
+  wire [41:0] tp_alloc_victim_line_t3 = {36'd0, victim_line_t3};
+
   wire ms_cam_hit_t2;
   wire [5:0] ms_free_count;
   wire ms_maint_free;
   wire [5:0] ms_alloc_idx;
   wire ms_retire_valid;
   wire [5:0] ms_retire_idx;
-  wire ms_cmp_valid;
-  wire [5:0] ms_cmp_idx;
-  wire ms_rd_valid;
-  wire [4:0] ms_rd_id;
-  wire ms_snp_valid;
-  wire [5:0] ms_snp_idx;
 
   // the lookup moves from T2 to T3 with its line and its cam result
   reg [41:0] line_t3_q;
@@ -91,25 +90,34 @@ module yl2_mshr_unique_formal (
     alloc_vline_t4_q  <= tp_alloc_victim_line_t3;
   end
 
-  // lines held as the harness sees them at the ports
-  reg [N-1:0] held_q;
-  reg [N-1:0] vheld_q;
-  reg [41:0] held_line_q[0:N-1];
-  reg [41:0] held_vline_q[0:N-1];
-  reg [N-1:0] cmp_out_q;
-  reg [N-1:0] snp_out_q;
-  reg [31:0] rd_out_q;
-  reg [31:0] beat1_q;
+  reg [5:0] pair_first_q;
+  reg [5:0] pair_second_q;
+  always @(posedge clk) begin
+    pair_first_q  <= pair_first;
+    pair_second_q <= pair_second;
+  end
+  always @(*) begin
+    assume (pair_first < 6'd33 && pair_second < 6'd33 && pair_first != pair_second);
+    if (!first_cycle) assume (pair_first == pair_first_q && pair_second == pair_second_q);
+  end
+
+  // lines of the pair as the harness sees them at the ports
+  reg [1:0] held_q;
+  reg [1:0] vheld_q;
+  reg [41:0] held_line_q[0:1];
+  reg [41:0] held_vline_q[0:1];
+  wire [5:0] pair_idx[0:1];
+  assign pair_idx[0] = pair_first;
+  assign pair_idx[1] = pair_second;
 
   // Tag pipeline decisions at the unit boundary: a lookup allocates only after its cam lookup
   // missed, only when the lookup ahead did not allocate its line or victim, only into a free
   // entry, and it evicts only a line that no entry holds. The proof is for a chosen pair of
   // entries, so the last assumption is needed for that pair only.
-  wire victim_held = (held_q[pair_first] && held_line_q[pair_first] == tp_alloc_victim_line_t3) ||
-      (vheld_q[pair_first] && held_vline_q[pair_first] == tp_alloc_victim_line_t3) ||
-      (held_q[pair_second] && held_line_q[pair_second] == tp_alloc_victim_line_t3) ||
-      (vheld_q[pair_second] && held_vline_q[pair_second] == tp_alloc_victim_line_t3);
-  integer e;
+  wire victim_held = (held_q[0] && held_line_q[0] == tp_alloc_victim_line_t3) ||
+      (vheld_q[0] && held_vline_q[0] == tp_alloc_victim_line_t3) ||
+      (held_q[1] && held_line_q[1] == tp_alloc_victim_line_t3) ||
+      (vheld_q[1] && held_vline_q[1] == tp_alloc_victim_line_t3);
   always @(*) begin
     if (tp_alloc_valid_t3) begin
       assume (!hit_t3_q);
@@ -127,20 +135,7 @@ module yl2_mshr_unique_formal (
     end
   end
 
-  // lines are drawn from 64 values, enough to fill every entry
-  always @(*) begin
-    assume (tp_cam_line_t2[41:6] == 36'd0);
-    assume (tp_alloc_victim_line_t3[41:6] == 36'd0);
-  end
-
-  // completions, snoop results and fill beats answer only what was sent
-  always @(*) begin
-    if (tp_cmp_done_go) assume (tp_cmp_done_idx < 6'd33 && cmp_out_q[tp_cmp_done_idx]);
-    if (sn_done_go) assume (sn_done_idx < 6'd33 && snp_out_q[sn_done_idx]);
-    if (mm_fill_valid) assume (rd_out_q[mm_fill_id]);
-  end
-
-  wire fill_beat = beat1_q[mm_fill_id];
+  // completions, snoop results, fills and every ready are free
 
   yl2_mshr #(
       .SETS(32)
@@ -183,9 +178,9 @@ module yl2_mshr_unique_formal (
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
       .ms_retire_set          (),
-      .ms_cmp_valid           (ms_cmp_valid),
+      .ms_cmp_valid           (),
       .tp_cmp_ready           (tp_cmp_ready),
-      .ms_cmp_idx             (ms_cmp_idx),
+      .ms_cmp_idx             (),
       .ms_cmp_set             (),
       .ms_cmp_way             (),
       .ms_cmp_tag_we          (),
@@ -201,13 +196,13 @@ module yl2_mshr_unique_formal (
       .ms_gntn_valid          (),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (),
-      .ms_rd_valid            (ms_rd_valid),
+      .ms_rd_valid            (),
       .mm_rd_ready            (mm_rd_ready),
-      .ms_rd_id               (ms_rd_id),
+      .ms_rd_id               (),
       .ms_rd_line             (),
       .mm_fill_valid          (mm_fill_valid),
       .mm_fill_id             (mm_fill_id),
-      .mm_fill_beat           (fill_beat),
+      .mm_fill_beat           (mm_fill_beat),
       .mm_fill_data           (256'd0),
       .mm_fill_poison         (1'b0),
       .ms_wb_release_valid    (),
@@ -226,9 +221,9 @@ module yl2_mshr_unique_formal (
       .ms_dreq_set            (),
       .ms_dreq_way            (),
       .ms_dreq_gnt_hdr        (),
-      .ms_snp_valid           (ms_snp_valid),
+      .ms_snp_valid           (),
       .sn_snp_ready           (sn_snp_ready),
-      .ms_snp_idx             (ms_snp_idx),
+      .ms_snp_idx             (),
       .ms_snp_line            (),
       .ms_snp_targets         (),
       .ms_snp_opcode          (),
@@ -246,63 +241,34 @@ module yl2_mshr_unique_formal (
       .bk_mshr_busy           ()
   );
 
-  // port-level record of every entry
+  // port-level record of the pair
+  integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q    <= {N{1'b0}};
-      vheld_q   <= {N{1'b0}};
-      cmp_out_q <= {N{1'b0}};
-      snp_out_q <= {N{1'b0}};
-      rd_out_q  <= 32'd0;
-      beat1_q   <= 32'd0;
+      held_q  <= 2'b00;
+      vheld_q <= 2'b00;
     end else begin
-      for (e = 0; e < N; e = e + 1) begin
-        if (ms_retire_valid && ms_retire_idx == e) begin
-          held_q[e]  <= 1'b0;
-          vheld_q[e] <= 1'b0;
+      for (p = 0; p < 2; p = p + 1) begin
+        if (ms_retire_valid && ms_retire_idx == pair_idx[p]) begin
+          held_q[p]  <= 1'b0;
+          vheld_q[p] <= 1'b0;
         end
-        if (tp_cmp_done_go && tp_cmp_done_idx == e) begin
-          vheld_q[e]   <= 1'b0;
-          cmp_out_q[e] <= 1'b0;
-        end
-        if (ms_cmp_valid && tp_cmp_ready && ms_cmp_idx == e) cmp_out_q[e] <= 1'b1;
-        if (sn_done_go && sn_done_idx == e) snp_out_q[e] <= 1'b0;
-        if (ms_snp_valid && sn_snp_ready && ms_snp_idx == e) snp_out_q[e] <= 1'b1;
-        if (tp_alloc_valid_t3 && ms_alloc_idx == e) begin
-          held_q[e]    <= 1'b1;
-          vheld_q[e]   <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
-          cmp_out_q[e] <= 1'b0;
-          snp_out_q[e] <= 1'b0;
-        end
-      end
-      for (e = 0; e < 32; e = e + 1) begin
-        if (ms_rd_valid && mm_rd_ready && ms_rd_id == e) rd_out_q[e] <= 1'b1;
-        if (mm_fill_valid && mm_fill_id == e) begin
-          beat1_q[e] <= !beat1_q[e];
-          if (beat1_q[e]) rd_out_q[e] <= 1'b0;
+        if (tp_cmp_done_go && tp_cmp_done_idx == pair_idx[p]) vheld_q[p] <= 1'b0;
+        if (tp_alloc_valid_t3 && ms_alloc_idx == pair_idx[p]) begin
+          held_q[p]  <= 1'b1;
+          vheld_q[p] <= tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    for (e = 0; e < N; e = e + 1) begin
-      if (tp_alloc_valid_t3 && ms_alloc_idx == e) begin
-        held_line_q[e]  <= line_t3_q;
-        held_vline_q[e] <= tp_alloc_victim_line_t3;
+    for (p = 0; p < 2; p = p + 1) begin
+      if (tp_alloc_valid_t3 && ms_alloc_idx == pair_idx[p]) begin
+        held_line_q[p]  <= line_t3_q;
+        held_vline_q[p] <= tp_alloc_victim_line_t3;
       end
     end
-  end
-
-  reg [5:0] pair_first_q;
-  reg [5:0] pair_second_q;
-  always @(posedge clk) begin
-    pair_first_q  <= pair_first;
-    pair_second_q <= pair_second;
-  end
-  always @(*) begin
-    assume (pair_first < 6'd33 && pair_second < 6'd33 && pair_first != pair_second);
-    if (!first_cycle) assume (pair_first == pair_first_q && pair_second == pair_second_q);
   end
 
   // no two entries hold one line, counting victim lines until their completion
@@ -315,6 +281,7 @@ module yl2_mshr_unique_formal (
   wire [41:0] first_vline = u_mshr.ent_vline[pair_first];
   wire [41:0] second_vline = u_mshr.ent_vline[pair_second];
   wire duplicate = (first_active && first_victim && first_line == first_vline) ||
+      (second_active && second_victim && second_line == second_vline) ||
       (first_active && second_active && (first_line == second_line ||
        (second_victim && first_line == second_vline) || (first_victim && first_vline == second_line) ||
        (first_victim && second_victim && first_vline == second_vline)));
@@ -328,24 +295,24 @@ module yl2_mshr_unique_formal (
       (second_victim && second_vline == line_t3_q));
   wire miss_stays = hit_t3_q || line_t3_ahead || (!first_holds_t3 && !second_holds_t3);
 
-  reg record_differs;
+  // the record of the pair matches the entries
+  wire [1:0] pair_active = {second_active, first_active};
+  wire [1:0] pair_victim = {second_active && second_victim, first_active && first_victim};
+  wire record_differs = held_q != pair_active || vheld_q != pair_victim ||
+      (held_q[0] && held_line_q[0] != first_line) || (held_q[1] && held_line_q[1] != second_line) ||
+      (vheld_q[0] && held_vline_q[0] != first_vline) || (vheld_q[1] && held_vline_q[1] != second_vline) ||
+      line_t3_q[41:6] != 36'd0 || (held_q[0] && held_line_q[0][41:6] != 36'd0) ||
+      (held_q[1] && held_line_q[1][41:6] != 36'd0) || (vheld_q[0] && held_vline_q[0][41:6] != 36'd0) ||
+      (vheld_q[1] && held_vline_q[1][41:6] != 36'd0);
+
   reg [5:0] free_entries;
   integer i;
   always @(*) begin
-    record_differs = line_t3_q[41:6] != 36'd0;
     free_entries = 6'd0;
-    for (i = 0; i < N; i = i + 1) begin
-      if ((i == pair_first || i == pair_second) && (held_q[i] != u_mshr.act_q[i] || vheld_q[i] != (u_mshr.act_q[i] && u_mshr.vcam_q[i])))
-        record_differs = 1'b1;
-      if ((i == pair_first || i == pair_second) && held_q[i] && held_line_q[i] != u_mshr.ent_line[i]) record_differs = 1'b1;
-      if ((i == pair_first || i == pair_second) && vheld_q[i] && held_vline_q[i] != u_mshr.ent_vline[i]) record_differs = 1'b1;
-      if ((i == pair_first || i == pair_second) && held_q[i] && held_line_q[i][41:6] != 36'd0) record_differs = 1'b1;
-      if ((i == pair_first || i == pair_second) && vheld_q[i] && held_vline_q[i][41:6] != 36'd0) record_differs = 1'b1;
-      if (i < 32 && !u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
-    end
+    for (i = 0; i < 32; i = i + 1) if (!u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
   end
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n && !first_cycle) begin
       one_entry_per_line : assert (!duplicate);
       entries_as_allocated : assert (!record_differs);

@@ -14,6 +14,11 @@ module yl2_mshr_formal_sva (
     input logic [32:0] cmp_need_q,
     input logic [32:0] cmp_sent_q,
     input logic [32:0] cmp_done_q,
+    input logic [5:0] free_q,
+    input logic [41:0] tp_cam_line_t2,
+    input logic ms_cam_hit_t2,
+    input logic tp_alloc_valid_t3,
+    input logic [5:0] ms_alloc_idx,
     input logic mm_fill_valid,
     input logic [4:0] mm_fill_id,
     input logic mm_fill_beat,
@@ -55,6 +60,42 @@ module yl2_mshr_formal_sva (
 
   one_entry_per_line :
   assert property (!duplicate);
+
+  // the free count covers the miss entries, not the maintenance entry
+  logic [5:0] free_entries;
+  always_comb begin
+    free_entries = '0;
+    for (int i = 0; i < MISSES; i++) free_entries += 6'(!act_q[i]);
+  end
+
+  free_count_matches :
+  assert property (free_q == free_entries);
+
+  // a line that missed the cam is held in the next cycle only by the entry allocated meanwhile
+  logic cam_hit_q;
+  logic [41:0] cam_line_q;
+  logic [N-1:0] alloc_q;
+  logic [N-1:0] holders;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cam_hit_q <= 1'b1;
+      alloc_q   <= '0;
+    end else begin
+      cam_hit_q <= ms_cam_hit_t2;
+      alloc_q   <= tp_alloc_valid_t3 ? N'(1) << ms_alloc_idx : '0;
+    end
+  end
+
+  always_ff @(posedge clk) cam_line_q <= tp_cam_line_t2;
+
+  always_comb begin
+    for (int i = 0; i < N; i++)
+      holders[i] = act_q[i] && (ent_line[i] == cam_line_q || (vcam_q[i] && ent_vline[i] == cam_line_q));
+  end
+
+  miss_seen_next_cycle :
+  assert property (!cam_hit_q |-> (holders & ~alloc_q) == '0);
 
   // Retirement bound, counted from the last fill beat at the unit's port. Cycles in which the
   // entry waits for a grant credit, the data array, the dataless grant lane, space in the
