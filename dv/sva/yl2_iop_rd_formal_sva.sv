@@ -8,7 +8,18 @@ module yl2_iop_rd_formal_sva (
     input logic s_axi_rlast,
     input logic ar_transfer,
     input logic [2:0] ar_index,
-    input logic [2:0] out_txn
+    input logic [2:0] out_txn,
+    input logic [7:0] txn_valid,
+    input logic [63:0] txn_older,
+    input logic [7:0] txn_walked_q,
+    input logic r_mid_q,
+    input logic [2:0] r_txn_q,
+    input logic next_valid_q,
+    input logic [2:0] next_txn_q,
+    input logic pend_q,
+    input logic [2:0] pend_txn_q,
+    input logic pend_last_q,
+    input logic [1:0] out_count
 );
 
   default clocking cb @(posedge clk);
@@ -55,6 +66,115 @@ module yl2_iop_rd_formal_sva (
         older_same_id = 1'b1;
     end
   end
+
+  // Beats on their way to R, oldest first: the R queue, modelled here from its ports, then the
+  // beat read last (pend). These are the helper assertions of the read order proof.
+  localparam int QUEUE = 3;
+  logic [2:0] queue_txn_q[QUEUE];
+  logic [QUEUE-1:0] queue_last_q;
+  logic [1:0] queue_count_q;
+  logic queue_pop;
+  logic [1:0] queue_kept;
+
+  assign queue_pop = s_axi_rvalid && s_axi_rready;
+  assign queue_kept = queue_count_q - 2'(queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_count_q <= '0;
+    else queue_count_q <= queue_kept + 2'(pend_q);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < QUEUE - 1; k++) begin
+      if (queue_pop) begin
+        queue_txn_q[k]  <= queue_txn_q[k+1];
+        queue_last_q[k] <= queue_last_q[k+1];
+      end
+    end
+    if (pend_q && queue_kept < 2'(QUEUE)) begin
+      queue_txn_q[queue_kept]  <= pend_txn_q;
+      queue_last_q[queue_kept] <= pend_last_q;
+    end
+  end
+
+  // places 0 to 2 are the queue, 3 the pend beat
+  logic [3:0] place_valid;
+  logic [3:0] place_last;
+  logic [2:0] place_txn[4];
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      place_valid[k] = 2'(k) < queue_count_q;
+      place_last[k]  = queue_last_q[k];
+      place_txn[k]   = queue_txn_q[k];
+    end
+    place_valid[3] = pend_q;
+    place_last[3]  = pend_last_q;
+    place_txn[3]   = pend_txn_q;
+  end
+
+  function automatic logic last_before(input logic [2:0] txn, input int place);
+    last_before = 1'b0;
+    for (int q = 0; q < 4; q++)
+      if (q < place && place_valid[q] && place_txn[q] == txn && place_last[q]) last_before = 1'b1;
+  endfunction
+
+  // older open reads of the ID of a read have their last beat before the given place
+  function automatic logic older_ahead(input logic [2:0] txn, input int place);
+    older_ahead = 1'b1;
+    for (int o = 0; o < 8; o++)
+      if (3'(o) != txn && txn_valid[o] && txn_older[32'(txn)*8+o] && id_q[o] == id_q[txn] &&
+          !last_before(3'(o), place))
+        older_ahead = 1'b0;
+  endfunction
+
+  logic age_differs;
+  logic places_differ;
+  logic walked_lost;
+
+  always_comb begin
+    age_differs = 1'b0;
+    for (int a = 0; a < 8; a++) begin
+      if (txn_older[a*8+a]) age_differs = 1'b1;
+      for (int c = 0; c < 8; c++) begin
+        if (a != c && txn_valid[a] && txn_valid[c] && txn_older[a*8+c] == txn_older[c*8+a])
+          age_differs = 1'b1;
+        for (int d = 0; d < 8; d++)
+          if (txn_valid[a] && txn_valid[c] && txn_valid[d] && txn_older[a*8+c] && txn_older[c*8+d] &&
+              !txn_older[a*8+d])
+            age_differs = 1'b1;
+      end
+    end
+
+    places_differ = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      if (place_valid[p]) begin
+        if (!txn_valid[place_txn[p]] || !older_ahead(place_txn[p], p)) places_differ = 1'b1;
+        if (!txn_walked_q[place_txn[p]] && !(r_mid_q && r_txn_q == place_txn[p])) places_differ = 1'b1;
+        for (int q = p + 1; q < 4; q++)
+          if (place_valid[q] && place_last[p] && place_txn[q] == place_txn[p]) places_differ = 1'b1;
+        if (r_mid_q && place_last[p] && place_txn[p] == r_txn_q) places_differ = 1'b1;
+      end
+    end
+    if (r_mid_q && (!txn_valid[r_txn_q] || txn_walked_q[r_txn_q] || !older_ahead(r_txn_q, 4)))
+      places_differ = 1'b1;
+    if (next_valid_q && !r_mid_q &&
+        (!txn_valid[next_txn_q] || txn_walked_q[next_txn_q] || !older_ahead(next_txn_q, 4)))
+      places_differ = 1'b1;
+
+    walked_lost = 1'b0;
+    for (int t = 0; t < 8; t++)
+      if (txn_valid[t] && txn_walked_q[t] && !last_before(3'(t), 4)) walked_lost = 1'b1;
+  end
+
+  r_queue_matches :
+  assert property (queue_count_q == out_count && 3'(out_count) + 3'(pend_q) <= 3'(QUEUE));
+  reads_in_age_order :
+  assert property (!age_differs);
+  beats_in_read_order :
+  assert property (!places_differ);
+  walked_read_in_queue :
+  assert property (!walked_lost);
 
   read_table_entry_free :
   assert property (ar_transfer |-> !open_q[ar_index]);
