@@ -12,7 +12,10 @@ target. Every harness drives the RTL of the units it names unchanged, at the
 sizes of the shipped configuration, because the crossbar, the core port, the
 I/O port and the miss entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
 unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
-Data buses are tied off, since no property depends on them.
+Data buses are tied off, since no property depends on them. The miss entry,
+I/O read order and I/O grant harnesses read the design through the file list
+``rtl/yl2.f``, so a unit split into sub-units needs no change to their
+scripts.
 
 The times in the table are wall times of one ``make formal`` run on a shared
 eight-core machine with a load average of 23 to 28, beside the m16
@@ -23,7 +26,16 @@ bitwuzla because yices did not finish its induction step within 900 s.
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
 is written as concurrent SVA in a bound checker under ``dv/sva``, which runs in
-the unit testbenches named below and in every top-level test.
+the unit testbenches named below and in every top-level test. The proofs that
+close by induction of depth 1 state their properties and helper assertions in
+combinational blocks, so an assertion holds in the step it describes. Every
+helper assertion is a fact of the design and is also asserted in the bound
+checker, except where it only ties the harness's own records to the unit.
+
+The times of the ``mshr_unique``, ``iop_read_order`` and ``iop_gnt`` rows were
+measured with ``PROOFS=... dv/formal/run.sh`` and one proof at a time, at a
+load average of 19 to 21. Their processor time, yosys included, is given in
+parentheses: 113 CPU-seconds for the three together.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -71,16 +83,24 @@ the unit testbenches named below and in every top-level test.
    * - ``iop_read_order``
      - R beats answer the oldest open read of their ID
      - ``yl2_iop_rd``, ``yl2_iop_table``, ``yl2_fifo``
-     - abc bmc3
-     - bounded, 12 cycles from reset
-     - 139
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 85 (48 CPU)
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
-     - smtbmc boolector
-     - bounded, 10 cycles from reset
-     - 486
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 116 (49 CPU)
+   * - ``iop_gnt``
+     - grant buffer places and credits of the I/O port are neither lost nor
+       duplicated, each bank's beats leave in order, and the two beats of a
+       message leave together
+     - ``yl2_iop_gnt``, ``yl2_fifo``, ``yl2_rr_arb``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 25 (16 CPU)
 
 Credits
 ~~~~~~~
@@ -108,8 +128,8 @@ for snoops, 4 lines for grants with data and 4 for grants without data. A
 message is counted in the core port's buffers from its arrival until the core
 takes it (its last beat for a grant with data), independently of the port's
 own credit return. The I/O port has no eviction lane and is the destination
-of no snoop, and its grant buffers in ``yl2_iop_gnt`` are not covered, so
-``request_io`` checks the request lane only.
+of no snoop, and its grant buffers are proved on their own (I/O grant
+buffers below), so ``request_io`` checks the request lane only.
 
 In simulation the same sum is checked in two parts for the I/O port, because
 the build without the port has no issue stage to read the counters from.
@@ -179,15 +199,28 @@ is valid, the read named in the R output queue (``out_txn``) is open, carries
 the R's ID, and no older open read has the same ID. An AR is never taken into
 an entry that is still open.
 
-The proof is bounded to the first 12 cycles after reset (abc bmc3). The
-cover ``order_exercised`` (the last beat of a read leaves while a younger read
-of its ID is open) is reached at step 7 with smtbmc in cover mode, which is
-not part of ``make formal``. abc pdr did not close within 600 s on a wider
-version of the harness (bursts of up to eight beats, every ID), and a bound of
-13 took more than 3 minutes on the loaded machine. The induction would
-need helper assertions that tie the shadow to the age matrix of
-``yl2_iop_table``, the walker and the three places of the R queue, as in the
-write proof, and these are not written yet.
+The proof is an induction of depth 1. The R path is seen as a row of places,
+oldest first: the three places of the R queue (``u_r_out``, ranked from its
+read pointer), the beat read last (``pend_q``) and the read on the walker
+(``r_mid_q``), which has no beat yet. The helper assertions are:
+
+- the shadow equals the table: open reads, age matrix and IDs;
+- the open reads are in one order (the age matrix is irreflexive,
+  antisymmetric and transitive over open reads);
+- the R queue's pointers, count and flags agree, and the queue and the pend
+  beat together hold at most three beats;
+- every beat in a place belongs to an open read with its ID, to a read that
+  has been walked or is on the walker, and no beat of a read follows its last
+  beat;
+- a walked read that is still open has its last beat in a place;
+- for every beat in a place, for the read on the walker and for the read
+  chosen to start next (``next_txn_q``), every older open read of the same ID
+  has its last beat in an earlier place.
+
+The cover ``order_exercised`` (the last beat of a read leaves while a younger
+read of its ID is open) is reached at step 7 with smtbmc in cover mode, which
+is not part of ``make formal``. Removing the same-ID condition from the
+walker's choice of the next read makes the proof fail.
 
 Miss entry lines
 ~~~~~~~~~~~~~~~~
@@ -208,26 +241,68 @@ The proof is made for two entries chosen freely and fixed for the trace, so
 the last assumption is stated for those two only. Every trace of the real tag
 pipeline meets it for every pair, so the result holds for every pair.
 
-Completions, snoop results and fill beats answer only what the unit sent, and
-merges are left out, because they change no line. The proof is bounded to the
-first 10 cycles after reset, which allows up to eight allocations. Induction
-of depth 2 and 3 (yices and boolector) and abc pdr did not close within 600 s
-on this harness, and a deeper bound does not fit the time of ``make formal``. Lines are drawn from 64
-values, which is enough to fill all 33 entries. The two entries never hold one
-line or victim line while both are active, and neither holds its own victim
-line. The record of the ports, the free count and the T2 to T3 lookup are
-checked against the unit's state as well.
+Completions, snoop results, fill beats and every ready are free, so entries
+retire whenever the unit lets them and a victim line is released at any
+completion. Merges are left out, because they change no line. Lines are drawn
+from 64 values, which is enough to fill all 33 entries.
+
+The proof is an induction of depth 1 with four assertions: the two entries
+never hold one line or victim line while both are active and neither holds
+its own victim line, the record of the pair's lines taken at the ports equals
+the entries, ``ms_free_count`` equals the number of inactive miss entries, and
+a line that missed the CAM in T2 is held in T3 only by the entry allocated one
+cycle ahead. The last two are asserted in simulation as well. Without the
+assumption that a victim line is held by neither entry, a bounded run finds a
+counterexample at step 5.
+
+I/O grant buffers
+~~~~~~~~~~~~~~~~~
+
+``yl2_iop_gnt`` is driven by four bank models. Each holds four credits for
+grants with data and four for grants without data, sends the first beat of a
+message with data only while it holds a credit, sends the second beat in any
+later cycle, and gets a credit back when the unit returns it. Every beat is
+tagged with its bank in line bits [1:0] and its place in the bank's stream:
+the message number in line bits [4:2] and in the error bit, the beat number in
+data bit 0, in the poison bit and in ``last``. The properties are:
+
+- a beat on the merged stream is the next beat of its bank, with every field
+  as sent, and a grant without data is the next message of its bank;
+- the second beat of a message follows its first on the merged stream with no
+  other beat between them;
+- for every bank and kind, the credits held and the messages not yet out of
+  the merged stream add up to four, counting a message as out from the cycle
+  in which its last beat leaves the buffer;
+- each buffer holds exactly the beats sent and not yet taken out, and never
+  refuses a beat.
+
+The induction of depth 1 is closed by helper assertions on the buffers'
+pointers, counts and flags, on the tags stored in each place, and on the
+merge lock, which is set on exactly one bank while that bank is between the
+two beats of a message. Returning a credit on every beat, or dropping the
+lock, makes the proof fail.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~
 
 The retirement bound of the miss entries (24 cycles after the last fill beat,
-not counting the stated waits) is not proved formally. A bounded check from
-reset needs at least 34 steps to see one fill and the 24 cycles after it, and
-a trial run of the miss entry harness with credits, the data array and the
-completion write queue always ready reached only step 9 in 74 s, so it is not
-part of ``make formal``. The bound is checked in simulation by
-``yl2_mshr_formal_sva`` and by the miss entry testbench.
+not counting the stated waits) is not proved formally, and is checked in
+simulation by ``yl2_mshr_formal_sva`` and by the miss entry testbench. A
+harness of ``yl2_mshr`` counts, for one entry chosen freely, the cycles after
+its last fill beat as the checker does. Completions, snoop results and fill
+beats answer only what the unit sent, and credits and readies are free. An
+induction of depth 4 fails on a state that the counter alone does not rule
+out, and a bounded check from reset (smtbmc bitwuzla) found no violation in
+the first 30 steps (0 to 29) before its limit of 900 s, where at least 34
+steps are needed to see one fill and the 24 cycles after it. Both runs are
+the tasks of ``dv/formal/trial/mshr_retire.sby`` (``sby -f mshr_retire.sby
+prove`` or ``bmc``) and are not part of ``make formal``. A complete proof
+needs helper assertions that bound the counter by each step the entry has
+left, and the cycles it can lose to other entries at the round-robin arbiters
+of the grant and completion paths, which the bound does not exclude. With the
+completion write queue ready, the completion arbiter can serve up to 32 other
+entries ahead of it, so the bound as counted depends on how many entries
+compete there, which neither the harness nor the stated assumptions limit.
 
 Mutant m16
 ~~~~~~~~~~
@@ -279,11 +354,20 @@ Checkers in simulation
      - I/O port testbench, top-level tests
    * - ``yl2_iop_rd_formal_sva``
      - ``yl2_iop_rd``
-     - R in AR order per ID
+     - R in AR order per ID, and the helper assertions of ``iop_read_order``
+       on the age matrix, the R queue and the places of the R path
+     - top-level tests
+   * - ``yl2_iop_gnt_formal_sva``
+     - ``yl2_iop_gnt``
+     - beats and grants without data in bank order and unchanged, both beats
+       of a message together, no beat refused, at most four messages per bank
+       and kind, and a credit for each message that leaves
      - top-level tests
    * - ``yl2_mshr_formal_sva``
      - ``yl2_mshr``
-     - one entry per line, and the retirement bound
+     - one entry per line, the free count, a line that missed the CAM held in
+       the next cycle only by the entry allocated meanwhile, and the
+       retirement bound
      - miss entry testbench, top-level tests
 
 Coverage
