@@ -12,6 +12,8 @@ module yl2_iop_gnt_formal_sva (
     input logic [3:0] io_gntn_credit,
     input logic [3:0] gntd_pop,
     input logic [3:0] gntn_pop,
+    input logic gntd_mid_q,
+    input logic [3:0] gntd_lock_q,
     input logic gd_valid,
     input logic [41:0] gd_line,
     input logic [255:0] gd_data,
@@ -67,6 +69,18 @@ module yl2_iop_gnt_formal_sva (
                                             !gd_beat && !gd_last));
   merge_from_one_bank :
   assert property ($onehot0(gntd_pop) && $onehot0(gntn_pop));
+
+  // the merge is locked on a bank exactly while that bank is between the beats of a message
+  logic [BANKS-1:0] popped_mid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) popped_mid_q <= '0;
+    else popped_mid_q <= popped_mid_q ^ gntd_pop;
+  end
+
+  merge_locked_mid_message :
+  assert property ($onehot0(popped_mid_q) && gntd_mid_q == (popped_mid_q != '0) &&
+                   (!gntd_mid_q || gntd_lock_q == popped_mid_q));
 
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
     // beats and messages of the bank in arrival order
