@@ -360,8 +360,8 @@ Checkers in simulation
    * - ``yl2_iop_gnt_formal_sva``
      - ``yl2_iop_gnt``
      - beats and grants without data in bank order and unchanged, both beats
-       of a message together, no beat refused, at most four messages per bank
-       and kind, and a credit for each message that leaves
+       of a message together, the merge lock, no beat refused, at most four
+       messages per bank and kind, and a credit for each message that leaves
      - top-level tests
    * - ``yl2_mshr_formal_sva``
      - ``yl2_mshr``
