@@ -35,7 +35,9 @@ checker, except where it only ties the harness's own records to the unit.
 The times of the ``mshr_unique``, ``iop_read_order`` and ``iop_gnt`` rows were
 measured with ``PROOFS=... dv/formal/run.sh`` and one proof at a time, at a
 load average of 19 to 21. Their processor time, yosys included, is given in
-parentheses: 113 CPU-seconds for the three together.
+parentheses: 113 CPU-seconds for the three together. A later ``make formal``
+run with two proofs at once, at a load average of 23 to 26, passed all 22
+proofs in 1,310 s of wall time and 860 CPU-seconds (674 user, 185 system).
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -286,23 +288,45 @@ Retirement bound
 ~~~~~~~~~~~~~~~~
 
 The retirement bound of the miss entries (24 cycles after the last fill beat,
-not counting the stated waits) is not proved formally, and is checked in
-simulation by ``yl2_mshr_formal_sva`` and by the miss entry testbench. A
-harness of ``yl2_mshr`` counts, for one entry chosen freely, the cycles after
-its last fill beat as the checker does. Completions, snoop results and fill
-beats answer only what the unit sent, and credits and readies are free. An
-induction of depth 4 fails on a state that the counter alone does not rule
-out, and a bounded check from reset (smtbmc bitwuzla) found no violation in
-the first 30 steps (0 to 29) before its limit of 900 s, where at least 34
-steps are needed to see one fill and the 24 cycles after it. Both runs are
-the tasks of ``dv/formal/trial/mshr_retire.sby`` (``sby -f mshr_retire.sby
-prove`` or ``bmc``) and are not part of ``make formal``. A complete proof
-needs helper assertions that bound the counter by each step the entry has
-left, and the cycles it can lose to other entries at the round-robin arbiters
-of the grant and completion paths, which the bound does not exclude. With the
-completion write queue ready, the completion arbiter can serve up to 32 other
-entries ahead of it, so the bound as counted depends on how many entries
-compete there, which neither the harness nor the stated assumptions limit.
+not counting the stated waits) is not proved, and a bounded check finds it
+violated. A harness of ``yl2_mshr`` counts, for one entry chosen freely, the
+cycles after its last fill beat as ``yl2_mshr_formal_sva`` does. Completions,
+snoop results and fill beats answer only what the unit sent, and credits,
+readies and allocations into free entries are free. The tasks of
+``dv/formal/trial/mshr_retire.sby`` are not part of ``make formal``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - result
+     - time (s)
+   * - ``prove``
+     - smtbmc bitwuzla, k-induction of depth 4
+     - induction fails on a state that the counter alone does not rule out
+     - 209
+   * - ``bmc``
+     - smtbmc bitwuzla
+     - no violation in steps 0 to 29, stopped at its limit
+     - 900
+   * - ``bmc3``
+     - abc bmc3
+     - counterexample at step 32
+     - 326 (301 CPU)
+
+In the counterexample entry 0 is an allocating miss whose last fill beat
+arrives at step 4, so its count starts at step 5. From step 2 a transaction
+entry without snoop targets is allocated in every cycle, into entries 1 to
+25 in turn, and each wants its completion in the cycle after its allocation.
+``tp_cmp_ready`` is high from step 5, so no cycle is excused. The round-robin
+completion arbiter moves on to the newest entry every cycle and grants entry
+0 only at step 29, when allocation has stopped. Entry 0 retires at step 32
+after 25 counted cycles, one more than the bound. The stated bound does not
+cover cycles lost to other entries at the completion arbiter while the queue
+has space, so either the bound must name that wait or the arbiter must keep
+a waiting entry from being passed over. The checker keeps the bound as
+stated, and no test has hit the case.
 
 Mutant m16
 ~~~~~~~~~~
