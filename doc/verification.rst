@@ -316,9 +316,10 @@ readies and allocations into free entries are free. The tasks of
      - 326 (301 CPU)
 
 In the counterexample entry 0 is an allocating miss whose last fill beat
-arrives at step 4, so its count starts at step 5. From step 2 a transaction
-entry without snoop targets is allocated in every cycle, into entries 1 to
-25 in turn, and each wants its completion in the cycle after its allocation.
+arrives at step 4, so its count starts at step 5. From step 2 an entry is
+allocated in every cycle, into entries 1 to 25 in turn. All but one are
+transaction entries without snoop targets, and each of these wants its
+completion in the cycle after its allocation.
 ``tp_cmp_ready`` is high from step 5, so no cycle is excused. The round-robin
 completion arbiter moves on to the newest entry every cycle and grants entry
 0 only at step 29, when allocation has stopped. Entry 0 retires at step 32
