@@ -6,6 +6,9 @@ rtl/bank/yl2_tagpipe_inq.v
 rtl/bank/yl2_tagpipe_dec.v
 rtl/bank/yl2_tagpipe_svc.v
 rtl/bank/yl2_tagpipe.v
+rtl/bank/yl2_mshr_ctl.v
+rtl/bank/yl2_mshr_line.v
+rtl/bank/yl2_mshr_gnt.v
 rtl/bank/yl2_mshr.v
 rtl/bank/yl2_snoop.v
 rtl/bank/yl2_data_sub.v

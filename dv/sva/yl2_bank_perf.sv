@@ -345,7 +345,7 @@ bind yl2_bank yl2_bank_perf #(
     .r_ready(m_axi_rready),
     .r_id(m_axi_rid),
     .r_last(m_axi_rlast),
-    .gnt_done(u_mshr.gnt_done_q),
+    .gnt_done(u_mshr.u_ctl.gnt_done_q),
     .cmp_valid(ms_cmp_valid),
     .cmp_ready(tp_cmp_ready),
     .cmp_idx(ms_cmp_idx),

@@ -95,4 +95,18 @@ module yl2_mshr_formal_sva (
 
 endmodule
 
-bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (.*);
+// entry state is read inside the sub-units
+bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
+    .*,
+    .ent_line  (u_line.ent_line),
+    .ent_vline (u_line.ent_vline),
+    .ent_kind  (u_ctl.ent_kind),
+    .ent_src   (u_gnt.ent_src),
+    .ent_gdat  (u_ctl.ent_gdat),
+    .gnt_q     (u_ctl.gnt_q),
+    .gnt_done_q(u_ctl.gnt_done_q),
+    .credit_q  (u_ctl.credit_q),
+    .cmp_need_q(u_ctl.cmp_need_q),
+    .cmp_sent_q(u_ctl.cmp_sent_q),
+    .cmp_done_q(u_ctl.cmp_done_q)
+);

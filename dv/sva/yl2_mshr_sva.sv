@@ -197,4 +197,26 @@ module yl2_mshr_sva #(
 
 endmodule
 
-bind yl2_mshr yl2_mshr_sva #(.SETS(SETS)) u_mshr_sva (.*);
+// entry state is read inside the sub-units
+bind yl2_mshr yl2_mshr_sva #(
+    .SETS(SETS)
+) u_mshr_sva (
+    .*,
+    .ent_opc       (u_gnt.ent_opc),
+    .gnt_q         (u_ctl.gnt_q),
+    .cmp_sent_q    (u_ctl.cmp_sent_q),
+    .fill0_q       (u_ctl.fill0_q),
+    .fill1_q       (u_ctl.fill1_q),
+    .rd_need_q     (u_ctl.rd_need_q),
+    .snp_wait_q    (u_ctl.snp_wait_q),
+    .cmp_done_q    (u_ctl.cmp_done_q),
+    .fill_done     (u_ctl.fill_done),
+    .cam_line_hit  (u_line.cam_line_hit),
+    .cam_victim_hit(u_line.cam_victim_hit),
+    .ent_kind      (u_ctl.ent_kind),
+    .ent_mcnt      (u_ctl.ent_mcnt),
+    .ent_line      (u_line.ent_line),
+    .ent_vline     (u_line.ent_vline),
+    .f1_valid_q    (u_ctl.f1_valid_q),
+    .f1_beat_q     (u_ctl.f1_beat_q)
+);
