@@ -8,6 +8,7 @@ rtl/bank/yl2_tagpipe_svc.v
 rtl/bank/yl2_tagpipe.v
 rtl/bank/yl2_mshr_ctl.v
 rtl/bank/yl2_mshr_line.v
+rtl/bank/yl2_mshr_cam.v
 rtl/bank/yl2_mshr_gnt.v
 rtl/bank/yl2_mshr.v
 rtl/bank/yl2_snoop.v

@@ -3,8 +3,10 @@ module yl2_mshr_formal_sva (
     input logic rst_n,
     input logic [32:0] act_q,
     input logic [32:0] vcam_q,
-    input logic [41:0] ent_line[0:32],
-    input logic [41:0] ent_vline[0:32],
+    input logic [20:0] ent_line_lo[0:32],
+    input logic [20:0] ent_line_hi[0:32],
+    input logic [20:0] ent_vline_lo[0:32],
+    input logic [20:0] ent_vline_hi[0:32],
     input logic [1:0] ent_kind[0:32],
     input logic [3:0] ent_src[0:32],
     input logic [32:0] ent_gdat,
@@ -31,6 +33,16 @@ module yl2_mshr_formal_sva (
   localparam int MISSES = 32;
   localparam logic [1:0] KIND_TRANS = 2'd2;
   localparam int RETIRE_BOUND = 24;
+
+  // lines joined from the two slices of the line fields
+  logic [41:0] ent_line [0:32];
+  logic [41:0] ent_vline[0:32];
+  always_comb begin
+    for (int i = 0; i < 33; i++) begin
+      ent_line[i]  = {ent_line_hi[i], ent_line_lo[i]};
+      ent_vline[i] = {ent_vline_hi[i], ent_vline_lo[i]};
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -98,15 +110,17 @@ endmodule
 // entry state is read inside the sub-units
 bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
     .*,
-    .ent_line  (u_line.ent_line),
-    .ent_vline (u_line.ent_vline),
-    .ent_kind  (u_ctl.ent_kind),
-    .ent_src   (u_gnt.ent_src),
-    .ent_gdat  (u_ctl.ent_gdat),
-    .gnt_q     (u_ctl.gnt_q),
-    .gnt_done_q(u_ctl.gnt_done_q),
-    .credit_q  (u_ctl.credit_q),
-    .cmp_need_q(u_ctl.cmp_need_q),
-    .cmp_sent_q(u_ctl.cmp_sent_q),
-    .cmp_done_q(u_ctl.cmp_done_q)
+    .ent_line_lo (u_line_lo.ent_line),
+    .ent_line_hi (u_line_hi.ent_line),
+    .ent_vline_lo(u_line_lo.ent_vline),
+    .ent_vline_hi(u_line_hi.ent_vline),
+    .ent_kind    (u_ctl.ent_kind),
+    .ent_src     (u_gnt.ent_src),
+    .ent_gdat    (u_ctl.ent_gdat),
+    .gnt_q       (u_ctl.gnt_q),
+    .gnt_done_q  (u_ctl.gnt_done_q),
+    .credit_q    (u_ctl.credit_q),
+    .cmp_need_q  (u_ctl.cmp_need_q),
+    .cmp_sent_q  (u_ctl.cmp_sent_q),
+    .cmp_done_q  (u_ctl.cmp_done_q)
 );

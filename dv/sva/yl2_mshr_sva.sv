@@ -36,8 +36,10 @@ module yl2_mshr_sva #(
     input logic [32:0] cam_victim_hit,
     input logic [1:0] ent_kind[0:32],
     input logic [2:0] ent_mcnt[0:32],
-    input logic [41:0] ent_line[0:32],
-    input logic [41:0] ent_vline[0:32],
+    input logic [20:0] ent_line_lo[0:32],
+    input logic [20:0] ent_line_hi[0:32],
+    input logic [20:0] ent_vline_lo[0:32],
+    input logic [20:0] ent_vline_hi[0:32],
     input logic ms_gntd_take,
     input logic [3:0] ms_gntd_dest,
     input logic [8:0] tp_gntd_avail,
@@ -71,6 +73,16 @@ module yl2_mshr_sva #(
 );
 
   localparam int N = 33;
+
+  // lines joined from the two slices of the line fields
+  logic [41:0] ent_line [0:32];
+  logic [41:0] ent_vline[0:32];
+  always_comb begin
+    for (int i = 0; i < 33; i++) begin
+      ent_line[i]  = {ent_line_hi[i], ent_line_lo[i]};
+      ent_vline[i] = {ent_vline_hi[i], ent_vline_lo[i]};
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -211,12 +223,14 @@ bind yl2_mshr yl2_mshr_sva #(
     .snp_wait_q    (u_ctl.snp_wait_q),
     .cmp_done_q    (u_ctl.cmp_done_q),
     .fill_done     (u_ctl.fill_done),
-    .cam_line_hit  (u_line.cam_line_hit),
-    .cam_victim_hit(u_line.cam_victim_hit),
+    .cam_line_hit  (u_cam.cam_line_hit),
+    .cam_victim_hit(u_cam.cam_victim_hit),
     .ent_kind      (u_ctl.ent_kind),
     .ent_mcnt      (u_ctl.ent_mcnt),
-    .ent_line      (u_line.ent_line),
-    .ent_vline     (u_line.ent_vline),
+    .ent_line_lo   (u_line_lo.ent_line),
+    .ent_line_hi   (u_line_hi.ent_line),
+    .ent_vline_lo  (u_line_lo.ent_vline),
+    .ent_vline_hi  (u_line_hi.ent_vline),
     .f1_valid_q    (u_ctl.f1_valid_q),
     .f1_beat_q     (u_ctl.f1_beat_q)
 );

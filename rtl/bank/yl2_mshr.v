@@ -109,6 +109,8 @@ module yl2_mshr #(
 
   localparam SW = $clog2(SETS);
   localparam N = YL2_MSHR_ENTRIES;
+  localparam LINE_LO_W = YL2_LINE_W / 2;
+  localparam LINE_HI_W = YL2_LINE_W - LINE_LO_W;
 
   input clk;
   input rst_n;
@@ -342,30 +344,23 @@ module yl2_mshr #(
       .cmp_gidx               (cmp_gidx)
   );
 
+  // line fields in two slices of the line address
+  wire [N-1:0] line_eq_lo;
+  wire [N-1:0] line_eq_hi;
+  wire [N-1:0] vline_eq_lo;
+  wire [N-1:0] vline_eq_hi;
+
   yl2_mshr_line #(
-      .SETS(SETS)
-  ) u_line (
+      .WIDTH(LINE_LO_W)
+  ) u_line_lo (
       .clk                    (clk),
-      .tp_cam_line_t2         (tp_cam_line_t2),
-      .tp_cam_set_t2          (tp_cam_set_t2),
-      .ms_cam_hit_t2          (ms_cam_hit_t2),
-      .ms_cam_idx_t2          (ms_cam_idx_t2),
-      .ms_cam_victim_t2       (ms_cam_victim_t2),
-      .ms_cam_mergeable_t2    (ms_cam_mergeable_t2),
-      .ms_cam_adopt_t2        (ms_cam_adopt_t2),
-      .ms_set_ways_t2         (ms_set_ways_t2),
-      .act_q                  (act_q),
-      .vcam_q                 (vcam_q),
-      .holds_way              (holds_way),
-      .merge_ok               (merge_ok),
-      .adopt_ok               (adopt_ok),
+      .tp_cam_line_t2         (tp_cam_line_t2[LINE_LO_W-1:0]),
+      .line_eq                (line_eq_lo),
+      .vline_eq               (vline_eq_lo),
       .tp_alloc_valid_t3      (tp_alloc_valid_t3),
       .ms_alloc_idx           (ms_alloc_idx),
-      .tp_alloc_line_t3       (tp_alloc_line_t3),
-      .tp_alloc_set_t3        (tp_alloc_set_t3),
-      .tp_alloc_way_t3        (tp_alloc_way_t3),
-      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3),
-      .ms_retire_idx          (ms_retire_idx),
+      .tp_alloc_line_t3       (tp_alloc_line_t3[LINE_LO_W-1:0]),
+      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3[LINE_LO_W-1:0]),
       .f1_idx                 (f1_idx),
       .snp_load               (snp_load),
       .snp_gidx               (snp_gidx),
@@ -379,22 +374,89 @@ module yl2_mshr #(
       .gntn_gidx              (gntn_gidx),
       .cmp_load               (cmp_load),
       .cmp_gidx               (cmp_gidx),
-      .ms_retire_set          (ms_retire_set),
-      .ms_fill_set            (ms_fill_set),
-      .ms_fill_way            (ms_fill_way),
-      .fill_hdr_line          (ms_fill_gnt_hdr[YL2_LINE_W-1:0]),
-      .ms_rd_line             (ms_rd_line),
-      .ms_snp_line            (ms_snp_line),
-      .ms_snp_set             (ms_snp_set),
-      .ms_snp_way             (ms_snp_way),
-      .snp_hdr_line           (ms_snp_gnt_hdr[YL2_LINE_W-1:0]),
-      .ms_dreq_set            (ms_dreq_set),
-      .ms_dreq_way            (ms_dreq_way),
-      .dreq_hdr_line          (ms_dreq_gnt_hdr[YL2_LINE_W-1:0]),
-      .gntn_hdr_line          (ms_gntn_hdr[YL2_LINE_W-1:0]),
-      .ms_cmp_set             (ms_cmp_set),
-      .ms_cmp_way             (ms_cmp_way),
-      .ms_cmp_line            (ms_cmp_line)
+      .fill_hdr_line          (ms_fill_gnt_hdr[LINE_LO_W-1:0]),
+      .ms_rd_line             (ms_rd_line[LINE_LO_W-1:0]),
+      .ms_snp_line            (ms_snp_line[LINE_LO_W-1:0]),
+      .snp_hdr_line           (ms_snp_gnt_hdr[LINE_LO_W-1:0]),
+      .dreq_hdr_line          (ms_dreq_gnt_hdr[LINE_LO_W-1:0]),
+      .gntn_hdr_line          (ms_gntn_hdr[LINE_LO_W-1:0]),
+      .ms_cmp_line            (ms_cmp_line[LINE_LO_W-1:0])
+  );
+
+  yl2_mshr_line #(
+      .WIDTH(LINE_HI_W)
+  ) u_line_hi (
+      .clk                    (clk),
+      .tp_cam_line_t2         (tp_cam_line_t2[YL2_LINE_W-1:LINE_LO_W]),
+      .line_eq                (line_eq_hi),
+      .vline_eq               (vline_eq_hi),
+      .tp_alloc_valid_t3      (tp_alloc_valid_t3),
+      .ms_alloc_idx           (ms_alloc_idx),
+      .tp_alloc_line_t3       (tp_alloc_line_t3[YL2_LINE_W-1:LINE_LO_W]),
+      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3[YL2_LINE_W-1:LINE_LO_W]),
+      .f1_idx                 (f1_idx),
+      .snp_load               (snp_load),
+      .snp_gidx               (snp_gidx),
+      .snp_alloc              (snp_alloc),
+      .rd_direct              (rd_direct),
+      .rd_load                (rd_load),
+      .rd_gidx                (rd_gidx),
+      .dreq_load              (dreq_load),
+      .dreq_gidx              (dreq_gidx),
+      .gntn_load              (gntn_load),
+      .gntn_gidx              (gntn_gidx),
+      .cmp_load               (cmp_load),
+      .cmp_gidx               (cmp_gidx),
+      .fill_hdr_line          (ms_fill_gnt_hdr[YL2_LINE_W-1:LINE_LO_W]),
+      .ms_rd_line             (ms_rd_line[YL2_LINE_W-1:LINE_LO_W]),
+      .ms_snp_line            (ms_snp_line[YL2_LINE_W-1:LINE_LO_W]),
+      .snp_hdr_line           (ms_snp_gnt_hdr[YL2_LINE_W-1:LINE_LO_W]),
+      .dreq_hdr_line          (ms_dreq_gnt_hdr[YL2_LINE_W-1:LINE_LO_W]),
+      .gntn_hdr_line          (ms_gntn_hdr[YL2_LINE_W-1:LINE_LO_W]),
+      .ms_cmp_line            (ms_cmp_line[YL2_LINE_W-1:LINE_LO_W])
+  );
+
+  yl2_mshr_cam #(
+      .SETS(SETS)
+  ) u_cam (
+      .clk                (clk),
+      .tp_cam_set_t2      (tp_cam_set_t2),
+      .ms_cam_hit_t2      (ms_cam_hit_t2),
+      .ms_cam_idx_t2      (ms_cam_idx_t2),
+      .ms_cam_victim_t2   (ms_cam_victim_t2),
+      .ms_cam_mergeable_t2(ms_cam_mergeable_t2),
+      .ms_cam_adopt_t2    (ms_cam_adopt_t2),
+      .ms_set_ways_t2     (ms_set_ways_t2),
+      .line_eq_lo         (line_eq_lo),
+      .line_eq_hi         (line_eq_hi),
+      .vline_eq_lo        (vline_eq_lo),
+      .vline_eq_hi        (vline_eq_hi),
+      .act_q              (act_q),
+      .vcam_q             (vcam_q),
+      .holds_way          (holds_way),
+      .merge_ok           (merge_ok),
+      .adopt_ok           (adopt_ok),
+      .tp_alloc_valid_t3  (tp_alloc_valid_t3),
+      .ms_alloc_idx       (ms_alloc_idx),
+      .tp_alloc_set_t3    (tp_alloc_set_t3),
+      .tp_alloc_way_t3    (tp_alloc_way_t3),
+      .ms_retire_idx      (ms_retire_idx),
+      .f1_idx             (f1_idx),
+      .snp_load           (snp_load),
+      .snp_gidx           (snp_gidx),
+      .dreq_load          (dreq_load),
+      .dreq_gidx          (dreq_gidx),
+      .cmp_load           (cmp_load),
+      .cmp_gidx           (cmp_gidx),
+      .ms_retire_set      (ms_retire_set),
+      .ms_fill_set        (ms_fill_set),
+      .ms_fill_way        (ms_fill_way),
+      .ms_snp_set         (ms_snp_set),
+      .ms_snp_way         (ms_snp_way),
+      .ms_dreq_set        (ms_dreq_set),
+      .ms_dreq_way        (ms_dreq_way),
+      .ms_cmp_set         (ms_cmp_set),
+      .ms_cmp_way         (ms_cmp_way)
   );
 
   yl2_mshr_gnt u_gnt (

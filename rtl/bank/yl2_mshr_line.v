@@ -1,27 +1,14 @@
 module yl2_mshr_line #(
-    parameter SETS = 512
+    parameter WIDTH = 21
 ) (
     clk,
     tp_cam_line_t2,
-    tp_cam_set_t2,
-    ms_cam_hit_t2,
-    ms_cam_idx_t2,
-    ms_cam_victim_t2,
-    ms_cam_mergeable_t2,
-    ms_cam_adopt_t2,
-    ms_set_ways_t2,
-    act_q,
-    vcam_q,
-    holds_way,
-    merge_ok,
-    adopt_ok,
+    line_eq,
+    vline_eq,
     tp_alloc_valid_t3,
     ms_alloc_idx,
     tp_alloc_line_t3,
-    tp_alloc_set_t3,
-    tp_alloc_way_t3,
     tp_alloc_victim_line_t3,
-    ms_retire_idx,
     f1_idx,
     snp_load,
     snp_gidx,
@@ -35,21 +22,12 @@ module yl2_mshr_line #(
     gntn_gidx,
     cmp_load,
     cmp_gidx,
-    ms_retire_set,
-    ms_fill_set,
-    ms_fill_way,
     fill_hdr_line,
     ms_rd_line,
     ms_snp_line,
-    ms_snp_set,
-    ms_snp_way,
     snp_hdr_line,
-    ms_dreq_set,
-    ms_dreq_way,
     dreq_hdr_line,
     gntn_hdr_line,
-    ms_cmp_set,
-    ms_cmp_way,
     ms_cmp_line
 );
 
@@ -58,36 +36,22 @@ module yl2_mshr_line #(
   `include "yl2_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SW = $clog2(SETS);
   localparam N = YL2_MSHR_ENTRIES;
 
   input clk;
 
   // cam
-  input [YL2_LINE_W-1:0] tp_cam_line_t2;
-  input [SW-1:0] tp_cam_set_t2;
-  output ms_cam_hit_t2;
-  output [YL2_MSHR_W-1:0] ms_cam_idx_t2;
-  output ms_cam_victim_t2;
-  output ms_cam_mergeable_t2;
-  output ms_cam_adopt_t2;
-  output [YL2_WAYS-1:0] ms_set_ways_t2;
-  input [N-1:0] act_q;
-  input [N-1:0] vcam_q;
-  input [N-1:0] holds_way;
-  input [N-1:0] merge_ok;
-  input [N-1:0] adopt_ok;
+  input [WIDTH-1:0] tp_cam_line_t2;
+  output reg [N-1:0] line_eq;
+  output reg [N-1:0] vline_eq;
 
   // allocation
   input tp_alloc_valid_t3;
   input [YL2_MSHR_W-1:0] ms_alloc_idx;
-  input [YL2_LINE_W-1:0] tp_alloc_line_t3;
-  input [SW-1:0] tp_alloc_set_t3;
-  input [YL2_WAY_W-1:0] tp_alloc_way_t3;
-  input [YL2_LINE_W-1:0] tp_alloc_victim_line_t3;
+  input [WIDTH-1:0] tp_alloc_line_t3;
+  input [WIDTH-1:0] tp_alloc_victim_line_t3;
 
   // entry chosen for each field read
-  input [YL2_MSHR_W-1:0] ms_retire_idx;
   input [YL2_MSHR_W-1:0] f1_idx;
   input snp_load;
   input [YL2_MSHR_W-1:0] snp_gidx;
@@ -102,29 +66,18 @@ module yl2_mshr_line #(
   input cmp_load;
   input [YL2_MSHR_W-1:0] cmp_gidx;
 
-  // fields of the chosen entries
-  output [SW-1:0] ms_retire_set;
-  output [SW-1:0] ms_fill_set;
-  output [YL2_WAY_W-1:0] ms_fill_way;
-  output [YL2_LINE_W-1:0] fill_hdr_line;
-  output [YL2_LINE_W-1:0] ms_rd_line;
-  output [YL2_LINE_W-1:0] ms_snp_line;
-  output [SW-1:0] ms_snp_set;
-  output [YL2_WAY_W-1:0] ms_snp_way;
-  output [YL2_LINE_W-1:0] snp_hdr_line;
-  output [SW-1:0] ms_dreq_set;
-  output [YL2_WAY_W-1:0] ms_dreq_way;
-  output [YL2_LINE_W-1:0] dreq_hdr_line;
-  output [YL2_LINE_W-1:0] gntn_hdr_line;
-  output [SW-1:0] ms_cmp_set;
-  output [YL2_WAY_W-1:0] ms_cmp_way;
-  output [YL2_LINE_W-1:0] ms_cmp_line;
+  // line bits of the chosen entries
+  output [WIDTH-1:0] fill_hdr_line;
+  output [WIDTH-1:0] ms_rd_line;
+  output [WIDTH-1:0] ms_snp_line;
+  output [WIDTH-1:0] snp_hdr_line;
+  output [WIDTH-1:0] dreq_hdr_line;
+  output [WIDTH-1:0] gntn_hdr_line;
+  output [WIDTH-1:0] ms_cmp_line;
 
   // entry fields
-  reg [YL2_LINE_W-1:0] ent_line[0:N-1];
-  reg [YL2_LINE_W-1:0] ent_vline[0:N-1];
-  reg [SW-1:0] ent_set[0:N-1];
-  reg [YL2_WAY_W-1:0] ent_way[0:N-1];
+  reg [WIDTH-1:0] ent_line [0:N-1];
+  reg [WIDTH-1:0] ent_vline[0:N-1];
 
   always @(posedge clk) begin : entry_fields
     integer e;
@@ -133,91 +86,47 @@ module yl2_mshr_line #(
       if (tp_alloc_valid_t3 && ms_alloc_idx == e[YL2_MSHR_W-1:0]) begin
         ent_line[e]  <= tp_alloc_line_t3;
         ent_vline[e] <= tp_alloc_victim_line_t3;
-        ent_set[e]   <= tp_alloc_set_t3;
-        ent_way[e]   <= tp_alloc_way_t3;
       end
     end
   end
 
-  // cam lookup
-  reg [N-1:0] cam_line_hit;
-  reg [N-1:0] cam_victim_hit;
-  reg [YL2_WAYS-1:0] set_ways;
-  reg [YL2_MSHR_W-1:0] cam_idx;
-
-  always @(*) begin : cam_lookup
+  // cam compare of this slice
+  always @(*) begin : cam_compare
     integer e;
 
-    set_ways = {YL2_WAYS{1'b0}};
-    cam_idx  = {YL2_MSHR_W{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
-      cam_line_hit[e]   = act_q[e] && ent_line[e] == tp_cam_line_t2;
-      cam_victim_hit[e] = act_q[e] && vcam_q[e] && ent_vline[e] == tp_cam_line_t2;
-      if (cam_line_hit[e] || cam_victim_hit[e]) cam_idx = cam_idx | e[YL2_MSHR_W-1:0];
-      if (holds_way[e] && ent_set[e] == tp_cam_set_t2) set_ways[ent_way[e]] = 1'b1;
+      line_eq[e]  = ent_line[e] == tp_cam_line_t2;
+      vline_eq[e] = ent_vline[e] == tp_cam_line_t2;
     end
   end
 
-  assign ms_cam_hit_t2 = |(cam_line_hit | cam_victim_hit);
-  assign ms_cam_idx_t2 = cam_idx;
-  assign ms_cam_victim_t2 = |cam_victim_hit;
-  assign ms_cam_mergeable_t2 = |(cam_line_hit & merge_ok) && !(|cam_victim_hit);
-  assign ms_cam_adopt_t2 = |(cam_line_hit & adopt_ok) && !(|cam_victim_hit);
-  assign ms_set_ways_t2 = set_ways;
-
-  // fill beat and retirement
-  assign ms_retire_set = ent_set[ms_retire_idx];
-  assign ms_fill_set = ent_set[f1_idx];
-  assign ms_fill_way = ent_way[f1_idx];
   assign fill_hdr_line = ent_line[f1_idx];
 
   // output registers
-  reg [YL2_LINE_W-1:0] snp_line_q;
-  reg [SW-1:0] snp_set_q;
-  reg [YL2_WAY_W-1:0] snp_way_q;
-  reg [YL2_LINE_W-1:0] snp_hdr_line_q;
-  reg [YL2_LINE_W-1:0] rd_line_q;
-  reg [SW-1:0] dreq_set_q;
-  reg [YL2_WAY_W-1:0] dreq_way_q;
-  reg [YL2_LINE_W-1:0] dreq_hdr_line_q;
-  reg [YL2_LINE_W-1:0] gntn_hdr_line_q;
-  reg [SW-1:0] cmp_set_q;
-  reg [YL2_WAY_W-1:0] cmp_way_q;
-  reg [YL2_LINE_W-1:0] cmp_line_q;
+  reg [WIDTH-1:0] snp_line_q;
+  reg [WIDTH-1:0] snp_hdr_line_q;
+  reg [WIDTH-1:0] rd_line_q;
+  reg [WIDTH-1:0] dreq_hdr_line_q;
+  reg [WIDTH-1:0] gntn_hdr_line_q;
+  reg [WIDTH-1:0] cmp_line_q;
 
   always @(posedge clk) begin
     if (snp_load) begin
       snp_line_q <= snp_alloc ? ent_vline[snp_gidx] : ent_line[snp_gidx];
-      snp_set_q <= ent_set[snp_gidx];
-      snp_way_q <= ent_way[snp_gidx];
       snp_hdr_line_q <= ent_line[snp_gidx];
     end
     if (rd_direct) rd_line_q <= tp_alloc_line_t3;
     else if (rd_load) rd_line_q <= ent_line[rd_gidx];
-    if (dreq_load) begin
-      dreq_set_q <= ent_set[dreq_gidx];
-      dreq_way_q <= ent_way[dreq_gidx];
-      dreq_hdr_line_q <= ent_line[dreq_gidx];
-    end
+    if (dreq_load) dreq_hdr_line_q <= ent_line[dreq_gidx];
     if (gntn_load) gntn_hdr_line_q <= ent_line[gntn_gidx];
-    if (cmp_load) begin
-      cmp_set_q  <= ent_set[cmp_gidx];
-      cmp_way_q  <= ent_way[cmp_gidx];
-      cmp_line_q <= ent_line[cmp_gidx];
-    end
+    if (cmp_load) cmp_line_q <= ent_line[cmp_gidx];
   end
 
   assign ms_snp_line = snp_line_q;
-  assign ms_snp_set = snp_set_q;
-  assign ms_snp_way = snp_way_q;
   assign snp_hdr_line = snp_hdr_line_q;
   assign ms_rd_line = rd_line_q;
-  assign ms_dreq_set = dreq_set_q;
-  assign ms_dreq_way = dreq_way_q;
   assign dreq_hdr_line = dreq_hdr_line_q;
   assign gntn_hdr_line = gntn_hdr_line_q;
-  assign ms_cmp_set = cmp_set_q;
-  assign ms_cmp_way = cmp_way_q;
   assign ms_cmp_line = cmp_line_q;
 
 endmodule

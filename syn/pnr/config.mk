@@ -16,7 +16,7 @@ export SDC_FILE = $(YL2_SRC)/syn/pnr/constraint.sdc
 PNR_SETS ?= 128
 SETS_UNITS = yl2_tagpipe yl2_tagpipe_dec yl2_tagpipe_inq yl2_tagpipe_svc yl2_mshr yl2_snoop \
              yl2_data yl2_dir
-SETS_UNITS += yl2_mshr_line
+SETS_UNITS += yl2_mshr_cam
 SET_BITS := $(shell awk 'BEGIN { n = $(PNR_SETS); b = 0; while (n > 1) { n /= 2; b++ }; print b }')
 
 # a data sub-bank takes the set bits above the two sub-bank bits

@@ -35,7 +35,8 @@ case $check in
     verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
       +incdir+rtl/include --top-module tb_miss --Mdir "$run/test/obj" -o tb_miss \
       rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
-      rtl/bank/yl2_mshr_ctl.v rtl/bank/yl2_mshr_line.v rtl/bank/yl2_mshr_gnt.v rtl/bank/yl2_mshr.v \
+      rtl/bank/yl2_mshr_ctl.v rtl/bank/yl2_mshr_line.v rtl/bank/yl2_mshr_cam.v \
+      rtl/bank/yl2_mshr_gnt.v rtl/bank/yl2_mshr.v \
       "$run/test/yl2_snoop.v" "${models[@]}" \
       dv/sva/yl2_mshr_sva.sv dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
       dv/unit/miss/tb_miss.sv >"$run/test/build.log" 2>&1 ||

@@ -17,7 +17,8 @@ seeds="1 2 3"
 verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss ${cover[@]+"${cover[@]}"} \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
-  rtl/bank/yl2_mshr_ctl.v rtl/bank/yl2_mshr_line.v rtl/bank/yl2_mshr_gnt.v rtl/bank/yl2_mshr.v \
+  rtl/bank/yl2_mshr_ctl.v rtl/bank/yl2_mshr_line.v rtl/bank/yl2_mshr_cam.v \
+  rtl/bank/yl2_mshr_gnt.v rtl/bank/yl2_mshr.v \
   rtl/bank/yl2_snoop.v \
   dv/sva/yl2_mshr_sva.sv dv/sva/yl2_snoop_sva.sv \
   dv/sva/yl2_mshr_formal_sva.sv dv/sva/yl2_snoop_formal_sva.sv \
