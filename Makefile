@@ -162,7 +162,8 @@ synth:
 # One bank unit at 128 sets on ASAP7 (UNIT=yl2_snoop), or every unit one after
 # another, smallest first, followed by the report. Outside CI.
 PNR_UNITS := yl2_repl yl2_tagpipe_svc yl2_tagpipe_dec yl2_snoop yl2_data_sub yl2_dir yl2_mem \
-             yl2_tagpipe_inq yl2_mshr
+             yl2_tagpipe_inq
+PNR_UNITS += yl2_mshr_cam yl2_mshr_ctl yl2_mshr_gnt yl2_mshr_line
 # The logic of these parents outside their sub-units has no layout of its own
 # yet, so a run over every unit fails on them.
 PNR_PARENTS := yl2_tagpipe yl2_data

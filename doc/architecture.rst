@@ -462,6 +462,17 @@ lane, space in the completion write queue, or its completion in the queue.
 The queue wait is at most 25 cycles and is asserted by the mshr checker, and
 the 24 cycles are checked by the miss entry testbench.
 
+``yl2_mshr`` contains only the instances of its sub-units, which are sized
+for the layout flow. ``yl2_mshr_ctl`` holds the progress of every entry, its
+kind, the fill stage, the arbiters and the retirement choice, and gives every
+other sub-unit the entry index of each read. ``yl2_mshr_gnt`` holds the
+requester, opcode, grant state, directory word and snoop fields, and
+``yl2_mshr_cam`` the set and way with the CAM result. The line and victim line
+are split by address bits over two instances of ``yl2_mshr_line``, each of
+which compares its half for the CAM. Each output register sits in the
+sub-unit that holds its field, and the signals between the sub-units are not
+registered.
+
 The maintenance entry is allocated with ``tp_alloc_gnt_state_t3`` S for a
 clean, which keeps the tag and applies the snoop responses to the directory
 word it was given, or I for every other use, whose completion invalidates the

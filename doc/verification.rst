@@ -232,7 +232,7 @@ part of ``make formal``. The bound is checked in simulation by
 Mutant m16
 ~~~~~~~~~~
 
-m16 sets the default of ``rls_gidx`` in ``yl2_mshr`` to all ones instead of
+m16 sets the default of ``rls_gidx`` in ``yl2_mshr_ctl`` to all ones instead of
 zero. The default is overwritten whenever a release is pending, and the
 index is read only together with ``rls_any``. ``dv/mutants/eqy/run.sh m16``
 applies the row of the mutant table to a copy of ``rtl`` and proves the

@@ -27,12 +27,6 @@ export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc $(SYNTH_ARGS_$(UNIT))
 
-# Yosys takes the grant index registers of yl2_mshr (dreq_idx_q, gntn_idx_q)
-# for state machines, because they only feed comparisons with constants, and
-# fsm_extract then runs for hours on their 33-way arbiter inputs. FSM
-# recoding is skipped for this unit.
-SYNTH_ARGS_yl2_mshr = -nofsm
-
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -116,7 +116,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 
 Layout of a bank at 128 sets, unit by unit (`make pnr`, RTL of the previous
 landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`). The tag
-pipeline and the data array are laid out as their sub-units:
+pipeline, the data array and the miss entries are laid out as their sub-units:
 
 | unit | cells | nets routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
@@ -128,8 +128,12 @@ Not routed (cells after the synthesis step):
 - `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
 - `yl2_tagpipe_svc` (3,033), `yl2_tagpipe_dec` (8,796) and `yl2_data_sub`
   (20,639, one layout for its four instances): not laid out.
-- `yl2_tagpipe_inq` (42,451) and `yl2_mshr` (61,505): too large to route
-  here, to be split in the RTL.
+- `yl2_tagpipe_inq` (42,451): too large to route here, to be split in the
+  RTL.
+- The sub-units of `yl2_mshr` (61,505 as one unit): `yl2_mshr_cam` (5,623),
+  `yl2_mshr_ctl` (8,971), `yl2_mshr_gnt` (14,203) and `yl2_mshr_line`
+  (15,993, one layout for its two instances), not laid out. `yl2_mshr` holds
+  only their instances.
 - The logic of `yl2_tagpipe` (20,297) and `yl2_data` (54,465) outside their
   sub-units: no layout of its own, and that of `yl2_data` is too large.
 
@@ -222,12 +226,12 @@ Targets and features not yet met:
   done with 1,319 violations and the router held 8.9 GB, and it was stopped
   to free memory for a CI run. That of `yl2_mem` had not finished, and
   `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
-  `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too large
-  to route on these machines and must be split in the RTL. The logic of
+  `yl2_tagpipe_inq` (42,451 cells) is too large to route on these machines
+  and must be split in the RTL. `yl2_mshr` (61,505 cells) is split into
+  sub-units of at most 15,993 cells, which have not been laid out. The logic of
   `yl2_tagpipe` and `yl2_data` outside their sub-units has no layout, and that
   of `yl2_data` (54,465 cells, about half of it in the four line buffer
-  selects of the sub-banks) must be split further. Synthesis of `yl2_mshr`
-  skips FSM recoding, which did not finish on its grant index registers.
+  selects of the sub-banks) must be split further.
 - Coverage: 19 of the 827 cover points and bins of `dv/cov` that are not
   excluded were not hit in the `make coverage` run of `.ci/run` (the report
   names each). They are SnoopDowngrade to two or more cores (three bins, which
@@ -321,12 +325,6 @@ Weaknesses found and not yet fixed:
 - At (21,15), the directory state code, about 2.4% of double errors decode as
   the poison pattern. Both are treated as uncorrectable, so the outcome is the
   same.
-- In the synthesis flow, Yosys reports ten bits of `yl2_mshr` as used but
-  undriven after its memory pass. They are the entry fields `ent_src`,
-  `ent_opc` and `ent_gst` read for the snoop grant header (`snp_gnt_hdr_q`).
-  In the netlist these bits are not driven by the entry fields, so their
-  paths are missing from the timing report. Whether slang
-  or Yosys is at fault is not found.
 - The ASAP7 platform's `fakeregfile_128x64.v` model does not match its LEF and
   Liberty, so the project's own model follows the Liberty pins.
 - The Murphi models are cut down to run within five minutes: the message
