@@ -2,7 +2,8 @@
 # Usage: syn/run.sh [run folder]
 # SYNTH_BANK_SETS=128 takes one bank alone at that set count instead of the
 # full design. SYNTH_COMMIT takes the RTL from a commit. SYNTH_RETIME=1
-# buffers and times the netlists already in the run folder again.
+# buffers and times the netlists already in the run folder again, and
+# SYNTH_RETIME=sta only times the buffered netlists.
 set -eu
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -173,8 +174,13 @@ if [ -z "$bank_sets" ]; then
   }
 fi
 
+# buffered netlists of an earlier run are reused with SYNTH_RETIME=sta
 for part in $parts; do
-  buffer "$part"
+  if [ "${SYNTH_RETIME:-}" = sta ] && [ -s "$run/${part}_buffered.v" ]; then
+    echo "buffered $part netlist reused"
+  else
+    buffer "$part"
+  fi
 done
 
 # The full netlist is the rest of the design with the one bank module

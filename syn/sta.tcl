@@ -65,11 +65,15 @@ proc units_of {path} {
   return [join $chain " > "]
 }
 
+# a path whose points cannot be walked keeps its line, with the error in place of the units
 proc path_line {prefix path} {
+  if {[catch {units_of $path} units]} {
+    set units "(units not listed: $units)"
+  }
   format "%s slack %.1f from %s to %s through %s" $prefix \
     [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]] [units_of $path]
+    [get_full_name [get_property $path endpoint]] $units
 }
 
 # cells and area

@@ -276,10 +276,10 @@ module yl2_mshr_unique_formal (
   wire second_active = u_mshr.act_q[pair_second];
   wire first_victim = u_mshr.vcam_q[pair_first];
   wire second_victim = u_mshr.vcam_q[pair_second];
-  wire [41:0] first_line = u_mshr.ent_line[pair_first];
-  wire [41:0] second_line = u_mshr.ent_line[pair_second];
-  wire [41:0] first_vline = u_mshr.ent_vline[pair_first];
-  wire [41:0] second_vline = u_mshr.ent_vline[pair_second];
+  wire [41:0] first_line = {u_mshr.u_line_hi.ent_line[pair_first], u_mshr.u_line_lo.ent_line[pair_first]};
+  wire [41:0] second_line = {u_mshr.u_line_hi.ent_line[pair_second], u_mshr.u_line_lo.ent_line[pair_second]};
+  wire [41:0] first_vline = {u_mshr.u_line_hi.ent_vline[pair_first], u_mshr.u_line_lo.ent_vline[pair_first]};
+  wire [41:0] second_vline = {u_mshr.u_line_hi.ent_vline[pair_second], u_mshr.u_line_lo.ent_vline[pair_second]};
   wire duplicate = (first_active && first_victim && first_line == first_vline) ||
       (second_active && second_victim && second_line == second_vline) ||
       (first_active && second_active && (first_line == second_line ||

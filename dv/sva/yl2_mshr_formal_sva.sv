@@ -163,5 +163,6 @@ bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
     .credit_q    (u_ctl.credit_q),
     .cmp_need_q  (u_ctl.cmp_need_q),
     .cmp_sent_q  (u_ctl.cmp_sent_q),
-    .cmp_done_q  (u_ctl.cmp_done_q)
+    .cmp_done_q  (u_ctl.cmp_done_q),
+    .free_q      (u_ctl.free_q)
 );
