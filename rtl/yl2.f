@@ -2,6 +2,9 @@
 -f rtl/lib.f
 rtl/bank/yl2_dir.v
 rtl/bank/yl2_repl.v
+rtl/bank/yl2_tagpipe_slot.v
+rtl/bank/yl2_tagpipe_age.v
+rtl/bank/yl2_tagpipe_pay.v
 rtl/bank/yl2_tagpipe_inq.v
 rtl/bank/yl2_tagpipe_dec.v
 rtl/bank/yl2_tagpipe_svc.v
@@ -10,6 +13,8 @@ rtl/bank/yl2_mshr.v
 rtl/bank/yl2_snoop.v
 rtl/bank/yl2_data_sub.v
 rtl/bank/yl2_data_alu.v
+rtl/bank/yl2_data_lbuf.v
+rtl/bank/yl2_data_ctl.v
 rtl/bank/yl2_data.v
 rtl/bank/yl2_mem.v
 rtl/bank/yl2_bank.v

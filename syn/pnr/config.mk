@@ -16,10 +16,14 @@ export SDC_FILE = $(YL2_SRC)/syn/pnr/constraint.sdc
 PNR_SETS ?= 128
 SETS_UNITS = yl2_tagpipe yl2_tagpipe_dec yl2_tagpipe_inq yl2_tagpipe_svc yl2_mshr yl2_snoop \
              yl2_data yl2_dir
+SETS_UNITS += yl2_data_ctl yl2_tagpipe_slot
 SET_BITS := $(shell awk 'BEGIN { n = $(PNR_SETS); b = 0; while (n > 1) { n /= 2; b++ }; print b }')
 
 # a data sub-bank takes the set bits above the two sub-bank bits
 TOP_PARAMS_yl2_data_sub = SET_HI_W $(shell expr $(SET_BITS) - 2)
+
+# the data array of one sub-bank, a row per way and beat of its sets
+TOP_PARAMS_yl2_ram_sp = WIDTH 312 DEPTH $(shell expr $(PNR_SETS) / 4 \* 32)
 export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS)) \
                             $(TOP_PARAMS_$(UNIT))
 

@@ -9,8 +9,8 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
 
-rtl=(rtl/bank/yl2_data.v rtl/bank/yl2_data_sub.v rtl/bank/yl2_data_alu.v
-     rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v
+rtl=(rtl/bank/yl2_data.v rtl/bank/yl2_data_ctl.v rtl/bank/yl2_data_lbuf.v rtl/bank/yl2_data_sub.v
+     rtl/bank/yl2_data_alu.v rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v
      rtl/lib/yl2_ram_sp.v rtl/lib/yl2_ram_1r1w.v)
 status=0
 # COVERAGE=1 adds line coverage and keeps one data file per run in cov/ of the build folder

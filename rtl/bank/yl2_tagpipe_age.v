@@ -1,0 +1,101 @@
+module yl2_tagpipe_age (
+    clk,
+    rst_n,
+    occupied,
+    req_start,
+    req_slot,
+    evict_start,
+    evict_slot,
+    ready_eligible,
+    queued_eligible,
+    replay_pick,
+    source_pick,
+    core_pick
+);
+
+  // the shared constants are included whole
+  /* verilator lint_off UNUSEDPARAM */
+  `include "yl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REQ_SLOTS = YL2_SRCS * YL2_REQ_SLOTS;
+  localparam EVICT_SLOTS = YL2_CORES * YL2_EVICT_SLOTS;
+  localparam SLOTS = REQ_SLOTS + EVICT_SLOTS;
+  localparam SLOT_W = 6;
+  localparam [SLOTS-1:0] SLOT_ONE = 1;
+
+  input clk;
+  input rst_n;
+  input [SLOTS-1:0] occupied;
+  input req_start;
+  input [SLOT_W-1:0] req_slot;
+  input evict_start;
+  input [SLOT_W-1:0] evict_slot;
+  input [SLOTS-1:0] ready_eligible;
+  input [SLOTS-1:0] queued_eligible;
+  output reg [SLOTS-1:0] replay_pick;
+  output reg [SLOTS-1:0] source_pick;
+  output reg [SLOTS-1:0] core_pick;
+
+  // older[i][j] is set when slot j arrived before slot i
+  reg [SLOTS-1:0] older[0:SLOTS-1];
+
+  // oldest woken request
+  integer replay;
+  always @(*) begin
+    for (replay = 0; replay < SLOTS; replay = replay + 1) begin
+      replay_pick[replay] = ready_eligible[replay] &&
+          ((ready_eligible & older[replay]) == {SLOTS{1'b0}});
+    end
+  end
+
+  // oldest queued request per source
+  reg [SLOTS-1:0] group_mask;
+  integer source;
+  integer member;
+  always @(*) begin
+    source_pick = {SLOTS{1'b0}};
+    group_mask  = {SLOTS{1'b0}};
+    for (source = 0; source < YL2_SRCS; source = source + 1) begin
+      group_mask = {{SLOTS - YL2_REQ_SLOTS{1'b0}}, {YL2_REQ_SLOTS{1'b1}}} << (source * YL2_REQ_SLOTS);
+      for (member = 0; member < YL2_REQ_SLOTS; member = member + 1) begin
+        source_pick[source*YL2_REQ_SLOTS+member] = queued_eligible[source*YL2_REQ_SLOTS+member] &&
+            ((queued_eligible & group_mask & older[source*YL2_REQ_SLOTS+member]) == {SLOTS{1'b0}});
+      end
+    end
+  end
+
+  // older queued eviction per core
+  integer core;
+  integer first;
+  always @(*) begin
+    core_pick = {SLOTS{1'b0}};
+    for (core = 0; core < YL2_CORES; core = core + 1) begin
+      first = REQ_SLOTS + core * YL2_EVICT_SLOTS;
+      core_pick[first] = queued_eligible[first] &&
+          !(queued_eligible[first+1] && older[first][first+1]);
+      core_pick[first+1] = queued_eligible[first+1] && !core_pick[first];
+    end
+  end
+
+  // age order, columns of new slots are cleared before their rows are set
+  integer slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        older[slot] <= {SLOTS{1'b0}};
+      end
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (req_start) older[slot][req_slot] <= 1'b0;
+        if (evict_start) older[slot][evict_slot] <= 1'b0;
+      end
+      if (req_start) older[req_slot] <= occupied & ~(SLOT_ONE << req_slot);
+      if (evict_start) begin
+        older[evict_slot] <= (occupied & ~(SLOT_ONE << evict_slot)) |
+            (req_start ? (SLOT_ONE << req_slot) : {SLOTS{1'b0}});
+      end
+    end
+  end
+
+endmodule
