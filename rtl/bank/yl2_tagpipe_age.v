@@ -22,7 +22,6 @@ module yl2_tagpipe_age (
   localparam EVICT_SLOTS = YL2_CORES * YL2_EVICT_SLOTS;
   localparam SLOTS = REQ_SLOTS + EVICT_SLOTS;
   localparam SLOT_W = 6;
-  localparam [SLOTS-1:0] SLOT_ONE = 1;
 
   input clk;
   input rst_n;
@@ -37,8 +36,24 @@ module yl2_tagpipe_age (
   output reg [SLOTS-1:0] source_pick;
   output reg [SLOTS-1:0] core_pick;
 
-  // older[i][j] is set when slot j arrived before slot i
+  // older[i][j] is set when slot j arrived before slot i. Of two occupied
+  // slots exactly one is older, so only the pairs j < i are stored (below)
+  // and older[j][i] is read as the complement. A pair with a free slot may
+  // hold either value, because it is written again when that slot is taken.
+  reg [SLOTS-1:0] below[0:SLOTS-1];
   reg [SLOTS-1:0] older[0:SLOTS-1];
+
+  integer row;
+  integer column;
+  always @(*) begin
+    for (row = 0; row < SLOTS; row = row + 1) begin
+      for (column = 0; column < SLOTS; column = column + 1) begin
+        if (column < row) older[row][column] = below[row][column];
+        else if (column > row) older[row][column] = !below[column][row];
+        else older[row][column] = 1'b0;
+      end
+    end
+  end
 
   // oldest woken request
   integer replay;
@@ -78,22 +93,28 @@ module yl2_tagpipe_age (
     end
   end
 
-  // age order, columns of new slots are cleared before their rows are set
+  // age order, a new slot is younger than every occupied slot, and an
+  // eviction is younger than a request that starts in the same cycle
   integer slot;
+  integer other;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        older[slot] <= {SLOTS{1'b0}};
+        below[slot] <= {SLOTS{1'b0}};
       end
     end else begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (req_start) older[slot][req_slot] <= 1'b0;
-        if (evict_start) older[slot][evict_slot] <= 1'b0;
-      end
-      if (req_start) older[req_slot] <= occupied & ~(SLOT_ONE << req_slot);
-      if (evict_start) begin
-        older[evict_slot] <= (occupied & ~(SLOT_ONE << evict_slot)) |
-            (req_start ? (SLOT_ONE << req_slot) : {SLOTS{1'b0}});
+      for (slot = 1; slot < SLOTS; slot = slot + 1) begin
+        for (other = 0; other < slot; other = other + 1) begin
+          if (evict_start && (evict_slot == slot[SLOT_W-1:0])) begin
+            below[slot][other] <= occupied[other] ||
+                (req_start && (req_slot == other[SLOT_W-1:0]));
+          end else if (req_start && (req_slot == slot[SLOT_W-1:0])) begin
+            below[slot][other] <= occupied[other];
+          end else if ((req_start && (req_slot == other[SLOT_W-1:0])) ||
+                       (evict_start && (evict_slot == other[SLOT_W-1:0]))) begin
+            below[slot][other] <= 1'b0;
+          end
+        end
       end
     end
   end
