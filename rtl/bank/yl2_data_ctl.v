@@ -336,9 +336,9 @@ module yl2_data_ctl #(
 
   // fill arrival
   assign fill_take = ms_fill_valid && (ms_fill_write || ms_fill_forward);
-  wire [LOC_W-1:0] fill_loc = {ms_fill_set[SW-1:2], ms_fill_way};
-  reg [LB_FILL-1:0] fill_match;
-  reg [LB_FILL-1:0] fill_free;
+  wire [  LOC_W-1:0] fill_loc = {ms_fill_set[SW-1:2], ms_fill_way};
+  reg  [LB_FILL-1:0] fill_match;
+  reg  [LB_FILL-1:0] fill_free;
   always @(*) begin : fill_lookup
     integer e;
     for (e = 0; e < LB_FILL; e = e + 1) begin
@@ -628,7 +628,7 @@ module yl2_data_ctl #(
         lb_dep_lb[s] <= {LB_BEATS{1'b0}};
       end
       dt_sdata_free <= 1'b0;
-      dt_fill_free <= 2'd0;
+      dt_fill_free  <= 2'd0;
     end else begin
       dt_sdata_free <= snoop_free_now;
       dt_fill_free <= {1'b0, fill_free_now} + {1'b0, fill_pass_now};

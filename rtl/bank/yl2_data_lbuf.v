@@ -5,22 +5,22 @@ module yl2_data_lbuf #(
 ) (
     input clk,
 
-    input                             fill_write,
-    input      [$clog2(LB_BEATS)-1:0] fill_slot,
-    input      [           WIDTH-1:0] fill_data,
-    input                             snoop_write,
-    input      [$clog2(LB_BEATS)-1:0] snoop_slot,
-    input      [           WIDTH-1:0] snoop_data,
+    input                        fill_write,
+    input [$clog2(LB_BEATS)-1:0] fill_slot,
+    input [           WIDTH-1:0] fill_data,
+    input                        snoop_write,
+    input [$clog2(LB_BEATS)-1:0] snoop_slot,
+    input [           WIDTH-1:0] snoop_data,
 
-    input      [   SUBS*LB_BEATS-1:0] sub_pick,
-    output reg [      SUBS*WIDTH-1:0] sub_data,
+    input      [SUBS*LB_BEATS-1:0] sub_pick,
+    output reg [   SUBS*WIDTH-1:0] sub_data,
 
-    input                             lane_load,
-    input      [$clog2(LB_BEATS)-1:0] lane_slot,
-    input                             lane_array,
-    input      [    $clog2(SUBS)-1:0] lane_sub,
-    input      [      SUBS*WIDTH-1:0] sub_lane_data,
-    output     [           WIDTH-1:0] gntd_data,
+    input                         lane_load,
+    input  [$clog2(LB_BEATS)-1:0] lane_slot,
+    input                         lane_array,
+    input  [    $clog2(SUBS)-1:0] lane_sub,
+    input  [      SUBS*WIDTH-1:0] sub_lane_data,
+    output [           WIDTH-1:0] gntd_data,
 
     input  [$clog2(SUBS)-1:0] wb_sub,
     input  [  SUBS*WIDTH-1:0] sub_wb_data,
@@ -57,6 +57,6 @@ module yl2_data_lbuf #(
   assign gntd_data = lane_array ? sub_lane_data[lane_sub*WIDTH+:WIDTH] : lane_data_q;
 
   // victim beats
-  assign wb_data = sub_wb_data[wb_sub*WIDTH+:WIDTH];
+  assign wb_data   = sub_wb_data[wb_sub*WIDTH+:WIDTH];
 
 endmodule

@@ -106,8 +106,7 @@ module yl2_tagpipe_age (
       for (slot = 1; slot < SLOTS; slot = slot + 1) begin
         for (other = 0; other < slot; other = other + 1) begin
           if (evict_start && (evict_slot == slot[SLOT_W-1:0])) begin
-            below[slot][other] <= occupied[other] ||
-                (req_start && (req_slot == other[SLOT_W-1:0]));
+            below[slot][other] <= occupied[other] || (req_start && (req_slot == other[SLOT_W-1:0]));
           end else if (req_start && (req_slot == slot[SLOT_W-1:0])) begin
             below[slot][other] <= occupied[other];
           end else if ((req_start && (req_slot == other[SLOT_W-1:0])) ||

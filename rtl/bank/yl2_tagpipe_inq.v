@@ -119,41 +119,41 @@ module yl2_tagpipe_inq #(
 
   // arrival order
   yl2_tagpipe_age u_age (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .occupied            (occupied),
-      .req_start           (req_start),
-      .req_slot            (req_slot),
-      .evict_start         (evict_start),
-      .evict_slot          (evict_slot),
-      .ready_eligible      (ready_eligible),
-      .queued_eligible     (queued_eligible),
-      .replay_pick         (replay_pick),
-      .source_pick         (source_pick),
-      .core_pick           (core_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .occupied       (occupied),
+      .req_start      (req_start),
+      .req_slot       (req_slot),
+      .evict_start    (evict_start),
+      .evict_slot     (evict_slot),
+      .ready_eligible (ready_eligible),
+      .queued_eligible(queued_eligible),
+      .replay_pick    (replay_pick),
+      .source_pick    (source_pick),
+      .core_pick      (core_pick)
   );
 
   // payload arrays
   yl2_tagpipe_pay u_pay (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .xb_req_valid        (xb_req_valid),
-      .xb_req_data         (xb_req_data),
-      .xb_req_mask         (xb_req_mask),
-      .xb_req_poison       (xb_req_poison),
-      .req_slot            (req_slot),
-      .req_open            (req_open),
-      .req_beat            (req_beat),
-      .xb_evict_valid      (xb_evict_valid),
-      .xb_evict_data       (xb_evict_data),
-      .xb_evict_poison     (xb_evict_poison),
-      .evict_slot          (evict_slot),
-      .evict_open          (evict_open),
-      .done_valid_t3       (done_valid_t3),
-      .done_slot_t3        (done_slot_t3),
-      .payload_data_t4     (payload_data_t4),
-      .payload_mask_t4     (payload_mask_t4),
-      .payload_poison_t4   (payload_poison_t4)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .xb_req_valid     (xb_req_valid),
+      .xb_req_data      (xb_req_data),
+      .xb_req_mask      (xb_req_mask),
+      .xb_req_poison    (xb_req_poison),
+      .req_slot         (req_slot),
+      .req_open         (req_open),
+      .req_beat         (req_beat),
+      .xb_evict_valid   (xb_evict_valid),
+      .xb_evict_data    (xb_evict_data),
+      .xb_evict_poison  (xb_evict_poison),
+      .evict_slot       (evict_slot),
+      .evict_open       (evict_open),
+      .done_valid_t3    (done_valid_t3),
+      .done_slot_t3     (done_slot_t3),
+      .payload_data_t4  (payload_data_t4),
+      .payload_mask_t4  (payload_mask_t4),
+      .payload_poison_t4(payload_poison_t4)
   );
 
 endmodule

@@ -134,8 +134,8 @@ module yl2_tagpipe_slot #(
   end
 
   assign req_start = xb_req_valid && !req_open;
-  assign req_slot = req_open ? req_open_slot : req_new_slot;
-  assign req_beat = req_open ? 1'b1 : (xb_req_last ? xb_req_hdr[5] : 1'b0);
+  assign req_slot  = req_open ? req_open_slot : req_new_slot;
+  assign req_beat  = req_open ? 1'b1 : (xb_req_last ? xb_req_hdr[5] : 1'b0);
 
   // arrivals on the eviction lane
   reg  [SLOT_W-1:0] evict_open_slot;
@@ -145,7 +145,7 @@ module yl2_tagpipe_slot #(
   wire [SLOT_W-1:0] evict_pair = REQ_SLOTS + {2'b00, evict_core, 1'b0};
   wire [SLOT_W-1:0] evict_new_slot = occupied[evict_pair] ? evict_pair + 6'd1 : evict_pair;
   assign evict_start = xb_evict_valid && !evict_open;
-  assign evict_slot = evict_open ? evict_open_slot : evict_new_slot;
+  assign evict_slot  = evict_open ? evict_open_slot : evict_new_slot;
 
   // credits needed by an opcode
   function automatic need_data_credit;
