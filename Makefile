@@ -161,8 +161,8 @@ synth:
 
 # One bank unit at 128 sets on ASAP7 (UNIT=yl2_snoop), or every unit one after
 # another, smallest first, followed by the report. Outside CI.
-PNR_UNITS := yl2_repl yl2_ram_sp yl2_tagpipe_svc yl2_tagpipe_age yl2_tagpipe_dec yl2_snoop \
-             yl2_data_ctl yl2_data_lbuf yl2_tagpipe_pay yl2_tagpipe_slot yl2_data_sub yl2_dir yl2_mem \
+PNR_UNITS := yl2_repl yl2_ram_sp yl2_tagpipe_svc yl2_tagpipe_pay yl2_tagpipe_dec yl2_tagpipe_age \
+             yl2_snoop yl2_data_ctl yl2_data_lbuf yl2_data_sub yl2_tagpipe_slot yl2_dir yl2_mem \
              yl2_mshr
 # The logic of these parents outside their sub-units has no layout of its own
 # yet, so a run over every unit fails on them.

@@ -116,7 +116,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 
 Layout of a bank at 128 sets, unit by unit (`make pnr`, RTL of the previous
 landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`). The tag
-pipeline and the data array are laid out as their sub-units:
+pipeline, its input queue and the data array are laid out as their sub-units:
 
 | unit | cells | nets routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
 |---|---|---|---|---|---|---|---|
@@ -128,10 +128,15 @@ Not routed (cells after the synthesis step):
 - `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
 - `yl2_tagpipe_svc` (3,033), `yl2_tagpipe_dec` (8,796) and `yl2_data_sub`
   (20,639, one layout for its four instances): not laid out.
-- `yl2_tagpipe_inq` (42,451) and `yl2_mshr` (61,505): too large to route
-  here, to be split in the RTL.
-- The logic of `yl2_tagpipe` (20,297) and `yl2_data` (54,465) outside their
-  sub-units: no layout of its own, and that of `yl2_data` is too large.
+- In `yl2_tagpipe_inq`, `yl2_tagpipe_age` (8,864), `yl2_tagpipe_pay` (8,696)
+  and `yl2_tagpipe_slot` (21,836): not laid out.
+- In `yl2_data`, `yl2_ram_sp` (1,018, the data array of a sub-bank),
+  `yl2_data_ctl` (11,634) and `yl2_data_lbuf` (11,940, 64 bits of the line
+  buffers): not laid out. `yl2_ram_sp` and `yl2_data_lbuf` have four
+  instances each.
+- `yl2_mshr` (61,505): too large to route here, to be split in the RTL.
+- The logic of `yl2_tagpipe` (20,297) outside its sub-units: no layout of its
+  own.
 
 The synthesized `yl2_snoop` netlist at 32 sets passes the 18 runs of the miss
 unit testbench (`make netlist-test`, in Verilator, because the testbench needs
@@ -222,12 +227,12 @@ Targets and features not yet met:
   done with 1,319 violations and the router held 8.9 GB, and it was stopped
   to free memory for a CI run. That of `yl2_mem` had not finished, and
   `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
-  `yl2_tagpipe_inq` (42,451 cells) and `yl2_mshr` (61,505 cells) are too large
-  to route on these machines and must be split in the RTL. The logic of
-  `yl2_tagpipe` and `yl2_data` outside their sub-units has no layout, and that
-  of `yl2_data` (54,465 cells, about half of it in the four line buffer
-  selects of the sub-banks) must be split further. Synthesis of `yl2_mshr`
-  skips FSM recoding, which did not finish on its grant index registers.
+  `yl2_tagpipe_inq` and `yl2_data` hold instances only, and none of their
+  sub-units (the largest has 21,836 cells) has been laid out. `yl2_mshr`
+  (61,505 cells) is too large to route on these machines and must be split in
+  the RTL. The logic of `yl2_tagpipe` outside its sub-units has no layout.
+  Synthesis of `yl2_mshr` skips FSM recoding, which did not finish on its
+  grant index registers.
 - Coverage: 19 of the 827 cover points and bins of `dv/cov` that are not
   excluded were not hit in the `make coverage` run of `.ci/run` (the report
   names each). They are SnoopDowngrade to two or more cores (three bins, which
