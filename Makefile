@@ -100,8 +100,9 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-# A row that names a top-level entry builds one configuration of the whole block, with
-# MUTANT_BUILD_JOBS compile jobs, and runs that entry alone.
+# A row that names a top-level entry builds the configuration of that entry as make coverage
+# does, with MUTANT_BUILD_JOBS compile jobs, and runs that entry alone. Unit results of make test
+# or make coverage and top-level results of make coverage on the same commit are its baselines.
 MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport pref iop top csr
 MUTANT_JOBS ?= 2
 export MUTANT_BUILD_JOBS ?= 2
@@ -109,7 +110,8 @@ export MUTANT_BUILD_JOBS ?= 2
 .PHONY: mutants
 
 mutants:
-	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_OUT=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
+	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_TOP_BASELINE=$(abspath $(COVERAGE_BUILD)) MUTANT_PLAIN="$(COVERAGE_PLAIN)" \
+	  MUTANT_OUT=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
 
 # The top-level list and the unit testbenches run with coverage on, side by side, and fail the
 # target as in make test. The report fails it too when a run left no coverage data. A unit
@@ -130,8 +132,10 @@ coverage:
 	@mkdir -p $(COVERAGE_BUILD); \
 	tree=$$(git status --porcelain -- rtl dv 2> /dev/null | grep -q . && echo modified || \
 	  git rev-parse --verify -q HEAD 2> /dev/null || echo unknown); \
+	rm -f $(COVERAGE_BUILD)/top.revision; \
 	( COVERAGE=1 BUILD_JOBS=$(COVERAGE_JOBS) JOBS=$(COVERAGE_JOBS) bash $(TOP_SCRIPT) $(COVERAGE_BUILD) \
-	    > $(COVERAGE_BUILD)/top.log 2>&1; echo $$? > $(COVERAGE_BUILD)/top.status ) & \
+	    > $(COVERAGE_BUILD)/top.log 2>&1; echo $$? > $(COVERAGE_BUILD)/top.status; \
+	  echo $$tree > $(COVERAGE_BUILD)/top.revision ) & \
 	for script in $(COVERAGE_UNITS); do \
 	  dir=$(COVERAGE_BUILD)/unit_$$(basename $$(dirname $$script)); \
 	  name=$$(basename $$(dirname $$script)); \

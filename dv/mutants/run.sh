@@ -54,27 +54,43 @@ copy_tree() {
   git archive "$revision" | tar -x -C "$1/tree"
 }
 
+# A test is a unit script, optionally followed by the benches of that script it runs, or the
+# top-level script followed by one entry of its list.
+top_script=dv/tb/run.sh
+# Every unit test is built as make coverage builds it, so the objects of that step come from
+# ccache and its results are the baselines. These scripts run there without coverage.
+plain=${MUTANT_PLAIN-dv/unit/lookup/run.sh}
+# A fault in the whole block changes the headers that every file of its build includes, so
+# ccache has nothing to offer there, and the build is made at -O0 instead.
+top_opt=-O0
+
 # Runs a test in a copy and sorts the outcome. A failure counts as a kill only
 # when the log shows no build or lint failure, because those are not kills.
 build_failure='^FAIL.*(build\.log|[ /]build$|\(build failed\)$)|^FAIL:? lint'
 run_test() {
   local dir=$1 test=$2 fail_fast=${3:-}
-  local script=${test%% *}
-  if [ "$script" != "$test" ]; then
-    # a top-level row builds the one configuration of its entry and runs that entry alone
-    echo "${test#* }" >"$dir/list.txt"
-    (cd "$dir/tree" && LIST="$dir/list.txt" BUILD_JOBS=$top_build_jobs JOBS=1 timeout "$limit" \
+  local script=${test%% *} args=""
+  [ "$script" = "$test" ] || args=${test#* }
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$dir/time")
+  if [ "$script" = "$top_script" ]; then
+    echo "$args" >"$dir/list.txt"
+    (cd "$dir/tree" && OPT=$top_opt LIST="$dir/list.txt" BUILD_JOBS=$top_build_jobs JOBS=1 \
+      CCACHE_STATSLOG="$dir/ccache.log" ${timer[@]+"${timer[@]}"} timeout "$limit" \
       bash "$script" "$dir/out") >"$dir/test.log" 2>&1
     local rc=$?
     # the verdict is read from the entry's own line, because a known issue exits 0
     if [ $rc -eq 124 ]; then
       echo timeout
     else
-      entry_verdict "$dir/out/results.txt" "${test#* }"
+      entry_verdict "$dir/out/results.txt" "$args"
     fi
     return
   fi
-  (cd "$dir/tree" && FAIL_FAST=$fail_fast timeout "$limit" bash "$test" "$dir/out") >"$dir/test.log" 2>&1
+  local coverage=1
+  [[ " $plain " != *" $script "* ]] || coverage=0
+  (cd "$dir/tree" && COVERAGE=$coverage BENCHES=$args FAIL_FAST=$fail_fast CCACHE_STATSLOG="$dir/ccache.log" \
+    ${timer[@]+"${timer[@]}"} timeout "$limit" bash "$script" "$dir/out") >"$dir/test.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ]; then
     echo passed
@@ -86,6 +102,21 @@ run_test() {
   else
     echo failed
   fi
+}
+
+# CPU-seconds of a finished test: all, builds, Verilator alone, then compiles and ccache hits
+cost() {
+  local dir=$1
+  local total build verilate compiles hits
+  total=$(awk '{ printf "%.0f", $2 + $3 }' "$dir/time" 2>/dev/null)
+  build=$(find "$dir/out" \( -name '*build*.time' -o -name time.txt \) -exec cat {} + 2>/dev/null |
+    awk '{ sum += $2 + $3 } END { printf "%.0f", sum }')
+  verilate=$(grep -rhs -- '- Verilator: Walltime' "$dir/out" | sed -n 's/.*; cpu \([0-9.]*\) s.*/\1/p' |
+    awk '{ sum += $1 } END { printf "%.0f", sum }')
+  compiles=$(grep -c '^#' "$dir/ccache.log" 2>/dev/null)
+  hits=$(grep -cE '^(direct|preprocessed)_cache_hit' "$dir/ccache.log" 2>/dev/null)
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "${total:-?}" "${build:-0}" "${verilate:-0}" "${compiles:-0}" "${hits:-0}" \
+    "$(awk '{ printf "%.0f", $1 }' "$dir/time" 2>/dev/null)"
 }
 
 # outcome of one list entry in the results of dv/tb/run.sh
@@ -111,46 +142,59 @@ prune() {
   rm -rf "$1/tree"
   if [ -d "$1/out" ]; then
     find "$1/out" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' -o -name '*.cpp' \
-      -o -name '*.h' -o -name '*.d' \) -delete
+      -o -name '*.h' -o -name '*.d' -o -name '*.dat' \) -delete
   fi
 }
 
 run_mutant() {
-  local id=$1 unit file line class operator old new test status
+  local id=$1 leader=${2:-} unit file line class operator old new test status
   IFS=$'\t' read -r id unit file line class operator old new test status < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local dir=$out/$id
   copy_tree "$dir"
 
-  # apply on the drawn line, or on the nearest line that still holds the old text
+  # the first row of a test builds alone, so the others take its unchanged objects from ccache
+  if [ -n "$leader" ]; then
+    while [ ! -f "$out/$leader/result" ]; do sleep 2; done
+  fi
+
+  # Apply on the drawn line, or on the nearest line that still holds the old text. A mutant that
+  # does not compile fails the test's own build, which counts as a build error.
   if ! OLD=$old NEW=$new awk -v target="$line" -f "$root/dv/mutants/apply.awk" "$dir/tree/$file" ||
     cmp -s "$dir/tree/$file" "$dir/tree/$file.mutant"; then
     status=line-gone
   else
     mv "$dir/tree/$file.mutant" "$dir/tree/$file"
     mv "$dir/tree/$file.line" "$dir/line"
-    if ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include \
-      --top-module "$(basename "$file" .v)" $(find rtl -name '*.v')) >"$dir/lint.log" 2>&1; then
-      status=build-error
-    elif [ "$(cat "$out/base/$(base_name "$test").result" 2>/dev/null)" != passed ]; then
+    if [ "$(cat "$out/base/$(base_name "$test").result" 2>/dev/null)" != passed ]; then
       status=no-baseline
     else
       status=$(run_test "$dir" "$test" 1)
       status=${status/passed/survived}
       status=${status/failed/killed}
+      printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$status" "$(cost "$dir")" >"$dir/cost"
     fi
   fi
-  printf '%s\t%s\t%s\n' "$id" "$unit" "$status" | tee "$dir/result"
+  printf '%s\t%s\t%s\n' "$id" "$unit" "$status" | tee "$dir/result.part"
   prune "$dir"
+  mv "$dir/result.part" "$dir/result"
 }
 
 throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
 
-# A unit bench that make test ran whole on this same commit, with rtl and dv unmodified, and that
-# passed there serves as its own baseline. Every other test gets an unmutated copy first.
+# A unit script that make test or make coverage ran whole on this same commit, with rtl and dv
+# unmodified, and that passed there serves as its own baseline, whichever of its benches a row
+# names. So does a top-level entry that passed in make coverage on this commit, whose build the
+# rows share. Every other test gets an unmutated copy first.
 reused_baseline() {
-  local script=$1 name
+  local test=$1 script=${1%% *} name
+  if [ "$script" = "$top_script" ]; then
+    [ -n "${MUTANT_TOP_BASELINE:-}" ] || return 1
+    [ "$(cat "$MUTANT_TOP_BASELINE/top.revision" 2>/dev/null)" = "$revision" ] || return 1
+    [ "$(entry_verdict "$MUTANT_TOP_BASELINE/results.txt" "${test#* }")" = passed ]
+    return
+  fi
   [ -n "${MUTANT_BASELINE:-}" ] || return 1
   [[ $script == dv/unit/*/run.sh ]] || return 1
   name=$(basename "$(dirname "$script")")
@@ -161,18 +205,25 @@ reused_baseline() {
 mapfile -t tests < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table"; done | sort -u)
 mkdir -p "$out/base"
 
-# Every top-level entry runs in one unmodified copy, which builds each configuration once.
+# Every top-level entry without a baseline runs in one unmodified copy, which builds each
+# configuration once.
 top_entries=()
 for test in "${tests[@]}"; do
-  [ "${test%% *}" != "$test" ] && top_entries+=("$test")
+  [ "${test%% *}" = "$top_script" ] || continue
+  if reused_baseline "$test"; then
+    echo passed >"$out/base/$(base_name "$test").result"
+    echo "baseline $test: passed in make coverage at $revision"
+  else
+    top_entries+=("$test")
+  fi
 done
 if [ ${#top_entries[@]} -gt 0 ]; then
   throttle
   (
     copy_tree "$out/base/top"
     printf '%s\n' "${top_entries[@]#* }" >"$out/base/top/list.txt"
-    (cd "$out/base/top/tree" && LIST="$out/base/top/list.txt" BUILD_JOBS=$top_build_jobs JOBS=$top_build_jobs \
-      timeout "$limit" bash dv/tb/run.sh "$out/base/top/out") >"$out/base/top/test.log" 2>&1
+    (cd "$out/base/top/tree" && OPT=$top_opt LIST="$out/base/top/list.txt" BUILD_JOBS=$top_build_jobs \
+      JOBS=$top_build_jobs timeout "$limit" bash "$top_script" "$out/base/top/out") >"$out/base/top/test.log" 2>&1
     rc=$?
     for test in "${top_entries[@]}"; do
       if [ $rc -eq 124 ]; then result=timeout; else result=$(entry_verdict "$out/base/top/out/results.txt" "${test#* }"); fi
@@ -185,7 +236,7 @@ fi
 
 for test in "${tests[@]}"; do
   name=$(base_name "$test")
-  [ "${test%% *}" != "$test" ] && continue
+  [ "${test%% *}" = "$top_script" ] && continue
   if reused_baseline "$test"; then
     echo passed >"$out/base/$name.result"
     echo "baseline $test: passed in make test at $revision"
@@ -201,15 +252,36 @@ for test in "${tests[@]}"; do
 done
 wait
 
-# top-level rows take longest, so they start first
-mapfile -t ordered < <(for id in "${selected[@]}"; do
-  awk -F'\t' -v id="$id" '$1 == id { print (index($9, " ") ? 0 : 1), id }' "$table"
-done | sort -s -k1,1n | cut -d' ' -f2)
-for id in "${ordered[@]}"; do
+# Top-level rows take longest, so they start first. The first row of each unit test follows,
+# and the other rows of that test wait for it.
+declare -A leader=()
+ordered=()
+while read -r id test; do
+  if [ "${test%% *}" = "$top_script" ]; then
+    ordered=("$id" ${ordered[@]+"${ordered[@]}"})
+  elif [ -z "${leader[$test]:-}" ]; then
+    leader[$test]=$id
+    ordered+=("$id")
+  fi
+done < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print id "\t" $9 }' "$table"; done)
+while read -r id test; do
+  [ "${test%% *}" = "$top_script" ] || [ "${leader[$test]}" = "$id" ] && continue
+  ordered+=("$id:${leader[$test]}")
+done < <(for id in "${selected[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print id "\t" $9 }' "$table"; done)
+for entry in "${ordered[@]}"; do
   throttle
-  run_mutant "$id" &
+  run_mutant "${entry%%:*}" "$(echo "$entry" | cut -s -d: -f2)" &
 done
 wait
+
+# cost of each row, with the sum
+{
+  printf 'id\ttest\tresult\tcpu_s\tbuild_cpu_s\tverilator_cpu_s\tcompiles\tccache_hits\twall_s\n'
+  for id in "${selected[@]}"; do cat "$out/$id/cost" 2>/dev/null; done
+} >"$out/cost.tsv"
+awk -F'\t' 'NR > 1 { cpu += $4; build += $5; hits += $8; compiles += $7 }
+  END { printf "mutant rows: %d CPU-seconds, %d in builds, %d of %d compiles from ccache\n", cpu, build, hits, compiles }' \
+  "$out/cost.tsv"
 
 # survivors and time-outs fail unless waived, at most two waivers
 waived=$(grep -v '^#' "$waivers" 2>/dev/null | awk 'NF > 1 { print $1 }')

@@ -36,10 +36,14 @@ for params in "-GSETS=512 -GAMO_EN=1" "-GSETS=32 -GAMO_EN=0" "-GSETS=128 -GAMO_E
 done
 result lint $lint_rc
 
+# CPU-seconds of each build come from GNU time where it is installed
 build() {
   local name=$1
   shift
-  verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 -CFLAGS -O0 \
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$out/build_$name.time")
+  ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+    --build-jobs 2 --output-groups 0 -CFLAGS -O0 \
     +incdir+rtl/include --top-module tb_data -Mdir "$out/obj_$name" -o tb_data \
     ${cover[@]+"${cover[@]}"} "$@" \
     dv/unit/data/tb_data.sv dv/sva/yl2_data_sva.sv "${rtl[@]}" > "$out/build_$name.log" 2>&1

@@ -86,13 +86,28 @@ iop_tests=(
   "random 2"
 )
 
+# BENCHES names the benches to build and run (fabric, nopf, iop), all by default
+benches=" ${BENCHES:-fabric nopf iop} "
+for bench in $benches; do
+  case $bench in
+    fabric | nopf | iop) ;;
+    *)
+      echo "FAIL unknown bench $bench"
+      exit 2
+      ;;
+  esac
+done
+
+# CPU-seconds of each build come from GNU time where it is installed
 build_bench() {
   local name=$1 top=$2
   shift 2
-  verilator --binary --assert --timing --x-initial unique \
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$out/${name}_build.time")
+  ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing --x-initial unique \
     --top-module "$top" +incdir+rtl/include \
-    --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 \
-    -MAKEFLAGS "OPT_FAST=${OPT:--O1}" -MAKEFLAGS "OPT_GLOBAL=${OPT:--O1}" -MAKEFLAGS "OPT_SLOW=-O0" \
+    --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=${OPT:--O0}" -MAKEFLAGS "OPT_GLOBAL=${OPT:--O0}" -MAKEFLAGS "OPT_SLOW=-O0" \
     ${cover[@]+"${cover[@]}"} "$@" > "$out/${name}_build.log" 2>&1
 }
 
@@ -117,9 +132,9 @@ await() {
 }
 
 if [ -z "${FAIL_FAST:-}" ]; then
-  launch fabric
-  launch nopf
-  launch iop
+  for bench in $benches; do
+    launch "$bench"
+  done
 fi
 
 failed=0
@@ -149,20 +164,28 @@ run_fabric() {
   done
 }
 
-run_fabric fabric "" "${fabric_tests[@]}"
-run_fabric nopf nopf_ "${nopf_tests[@]}"
+run_iop() {
+  local name seed log rc
+  await iop
+  for entry in "${iop_tests[@]}"; do
+    read -r name seed <<< "$entry"
+    log="$out/iop_${name}_${seed}.log"
+    rc=0
+    "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +test="$name" +seed="$seed" \
+      ${cover[@]+"+verilator+coverage+file+$out/cov/iop_${name}_$seed.dat"} \
+      > "$log" 2>&1 || rc=1
+    grep -q "^PASS iop $name seed $seed" "$log" || rc=1
+    verdict $rc "iop $name seed $seed" "$log"
+  done
+}
 
-await iop
-for entry in "${iop_tests[@]}"; do
-  read -r name seed <<< "$entry"
-  log="$out/iop_${name}_${seed}.log"
-  rc=0
-  "$out/iop_obj/tb_iop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$name" +seed="$seed" \
-    ${cover[@]+"+verilator+coverage+file+$out/cov/iop_${name}_$seed.dat"} \
-    > "$log" 2>&1 || rc=1
-  grep -q "^PASS iop $name seed $seed" "$log" || rc=1
-  verdict $rc "iop $name seed $seed" "$log"
+for bench in $benches; do
+  case $bench in
+    fabric) run_fabric fabric "" "${fabric_tests[@]}" ;;
+    nopf) run_fabric nopf nopf_ "${nopf_tests[@]}" ;;
+    iop) run_iop ;;
+  esac
 done
 
 exit $failed

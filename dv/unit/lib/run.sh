@@ -16,7 +16,7 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   mkdir -p "$build/cov"
 fi
 
-verilate=(verilator --binary -j 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique -Irtl/include)
+verilate=(verilator --binary -j 2 --output-groups 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique -Irtl/include)
 lib=(rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_rst_sync.v
   rtl/lib/yl2_secded_enc.v rtl/lib/yl2_secded_dec.v rtl/lib/yl2_secded_poison.v
   rtl/lib/yl2_ram_sp.v rtl/lib/yl2_ram_1r1w.v)
@@ -78,7 +78,10 @@ run_test() {
   local dir="$build/$name"
   rm -rf "$dir"
   mkdir -p "$dir"
-  if ! "${verilate[@]}" ${cover[@]+"${cover[@]}"} --top-module "$top" -Mdir "$dir/obj" -o tb "$@" \
+  # CPU-seconds of the build come from GNU time where it is installed
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$dir/build.time")
+  if ! ${timer[@]+"${timer[@]}"} "${verilate[@]}" ${cover[@]+"${cover[@]}"} --top-module "$top" -Mdir "$dir/obj" -o tb "$@" \
     >"$dir/build.log" 2>&1; then
     report "$name" 1 "$dir/build.log"
     return

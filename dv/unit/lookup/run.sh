@@ -14,7 +14,10 @@ fi
 tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot flush_idle scrub_rate victim_merge backdoor_move"
 seeds="1 2 3"
 
-verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+# CPU-seconds of the build come from GNU time where it is installed
+timer=()
+[ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$build/build.time")
+${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -j 2 --output-groups 0 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_lookup --Mdir "$build" -o tb_lookup \
   ${cover[@]+"${cover[@]}"} \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v rtl/lib/yl2_ram_1r1w.v \

@@ -18,7 +18,7 @@ sources=(dv/unit/mem/tb_mem.sv dv/unit/mem/axi_mem_slave.sv rtl/bank/yl2_mem.v
   dv/sva/yl2_mem_sva.sv dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv)
 
 # the testbench relies on SystemVerilog integer promotion
-verilate=(verilator --binary -j 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique
+verilate=(verilator --binary -j 2 --output-groups 0 -CFLAGS -O0 --assert --timing --x-assign unique --x-initial unique
   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Irtl/include --top-module tb_mem)
 
 run() {
@@ -27,7 +27,10 @@ run() {
   local dir="$build/$name"
   rm -rf "$dir"
   mkdir -p "$dir"
-  if ! "${verilate[@]}" ${cover[@]+"${cover[@]}"} "$@" -Mdir "$dir/obj" -o tb "${sources[@]}" \
+  # CPU-seconds of the build come from GNU time where it is installed
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$dir/build.time")
+  if ! ${timer[@]+"${timer[@]}"} "${verilate[@]}" ${cover[@]+"${cover[@]}"} "$@" -Mdir "$dir/obj" -o tb "${sources[@]}" \
     >"$dir/build.log" 2>&1; then
     echo "FAIL $name (see $dir/build.log)"
     failures=$((failures + 1))

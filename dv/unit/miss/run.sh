@@ -14,7 +14,10 @@ fi
 tests="mix snoop_heavy credit_wait fill_storm one_set io_grants maintenance"
 seeds="1 2 3"
 
-verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
+# CPU-seconds of the build come from GNU time where it is installed
+timer=()
+[ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$build/build.time")
+${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -j 2 --output-groups 0 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_miss --Mdir "$build" -o tb_miss ${cover[@]+"${cover[@]}"} \
   rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
   rtl/bank/yl2_mshr.v rtl/bank/yl2_snoop.v \

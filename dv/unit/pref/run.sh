@@ -18,7 +18,10 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   mkdir -p "$build/cov"
 fi
 
-if ! verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
+# CPU-seconds of the build come from GNU time where it is installed
+timer=()
+[ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$build/build.time")
+if ! ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -j 2 --output-groups 0 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+rtl/include --top-module tb_pref -Mdir "$build/obj" -o tb_pref ${cover[@]+"${cover[@]}"} \
   dv/unit/pref/pref_model.sv rtl/fabric/yl2_pref.v dv/unit/pref/tb_pref.sv >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
