@@ -100,9 +100,10 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-# A row that names a top-level entry builds the configuration of that entry as make coverage
-# does, with MUTANT_BUILD_JOBS compile jobs, and runs that entry alone. Unit results of make test
-# or make coverage and top-level results of make coverage on the same commit are its baselines.
+# A unit row is built as make coverage builds its script, so most of its objects come from
+# ccache. A row that names a top-level entry builds the configuration of that entry at -O0, with
+# MUTANT_BUILD_JOBS compile jobs, and runs that entry alone. Unit results of make test or make
+# coverage and top-level results of make coverage on the same commit are the baselines.
 MUTANT_UNITS := lib mem tagpipe dir repl mshr snoop data xbar cport pref iop top csr
 MUTANT_JOBS ?= 2
 export MUTANT_BUILD_JOBS ?= 2
@@ -110,12 +111,15 @@ export MUTANT_BUILD_JOBS ?= 2
 .PHONY: mutants
 
 mutants:
-	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_TOP_BASELINE=$(abspath $(COVERAGE_BUILD)) MUTANT_PLAIN="$(COVERAGE_PLAIN)" \
-	  MUTANT_OUT=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
+	MUTANT_BASELINE=$(abspath $(BUILD)) MUTANT_TOP_BASELINE=$(abspath $(COVERAGE_BUILD)) \
+	  MUTANT_PLAIN="$(COVERAGE_PLAIN)" MUTANT_OUT=$(abspath $(BUILD))/mutants \
+	  bash dv/mutants/run.sh -j $(MUTANT_JOBS) -u "$(MUTANT_UNITS)"
 
 # The top-level list and the unit testbenches run with coverage on, side by side, and fail the
-# target as in make test. The report fails it too when a run left no coverage data. A unit
-# testbench that passed here on a clean tree is a baseline for make mutants, as in make test.
+# target as in make test. The unit scripts take turns beside the top-level list, fewer than
+# COVERAGE_JOBS at once, because each builds several benches in parallel. The report fails the
+# target too when a run left no coverage data. Unit results and top-level results of a clean tree
+# are baselines for make mutants, whose unit rows are built with the same flags as here.
 COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_UNITS ?= $(UNIT_SCRIPTS)
@@ -140,6 +144,7 @@ coverage:
 	  dir=$(COVERAGE_BUILD)/unit_$$(basename $$(dirname $$script)); \
 	  name=$$(basename $$(dirname $$script)); \
 	  cov=1; case " $(COVERAGE_PLAIN) " in *" $$script "*) cov=0 ;; esac; \
+	  while [ $$(jobs -rp | wc -l) -ge $(COVERAGE_JOBS) ]; do sleep 1; done; \
 	  ( COVERAGE=$$cov bash $$script $$dir > $$dir.log 2>&1; echo $$? > $$dir.status; \
 	    cp $$dir.status $(BUILD)/$$name.status; echo $$tree > $(BUILD)/$$name.revision ) & \
 	done; \
