@@ -108,15 +108,16 @@ run_test() {
 cost() {
   local dir=$1
   local total build verilate compiles hits
-  total=$(awk '{ printf "%.0f", $2 + $3 }' "$dir/time" 2>/dev/null)
+  # GNU time puts a line on the exit status before its figures when the command failed
+  total=$(awk '$1 ~ /^[0-9.]+$/ { printf "%.0f", $2 + $3 }' "$dir/time" 2>/dev/null)
   build=$(find "$dir/out" \( -name '*build*.time' -o -name time.txt \) -exec cat {} + 2>/dev/null |
-    awk '{ sum += $2 + $3 } END { printf "%.0f", sum }')
+    awk '$1 ~ /^[0-9.]+$/ { sum += $2 + $3 } END { printf "%.0f", sum }')
   verilate=$(grep -rhs -- '- Verilator: Walltime' "$dir/out" | sed -n 's/.*; cpu \([0-9.]*\) s.*/\1/p' |
     awk '{ sum += $1 } END { printf "%.0f", sum }')
   compiles=$(grep -c '^#' "$dir/ccache.log" 2>/dev/null)
   hits=$(grep -cE '^(direct|preprocessed)_cache_hit' "$dir/ccache.log" 2>/dev/null)
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "${total:-?}" "${build:-0}" "${verilate:-0}" "${compiles:-0}" "${hits:-0}" \
-    "$(awk '{ printf "%.0f", $1 }' "$dir/time" 2>/dev/null)"
+    "$(awk '$1 ~ /^[0-9.]+$/ { printf "%.0f", $1 }' "$dir/time" 2>/dev/null)"
 }
 
 # outcome of one list entry in the results of dv/tb/run.sh
@@ -222,8 +223,11 @@ if [ ${#top_entries[@]} -gt 0 ]; then
   (
     copy_tree "$out/base/top"
     printf '%s\n' "${top_entries[@]#* }" >"$out/base/top/list.txt"
+    timer=()
+    [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S" -o "$out/base/top/time")
     (cd "$out/base/top/tree" && OPT=$top_opt LIST="$out/base/top/list.txt" BUILD_JOBS=$top_build_jobs \
-      JOBS=$top_build_jobs timeout "$limit" bash "$top_script" "$out/base/top/out") >"$out/base/top/test.log" 2>&1
+      JOBS=$top_build_jobs ${timer[@]+"${timer[@]}"} timeout "$limit" bash "$top_script" "$out/base/top/out") \
+      >"$out/base/top/test.log" 2>&1
     rc=$?
     for test in "${top_entries[@]}"; do
       if [ $rc -eq 124 ]; then result=timeout; else result=$(entry_verdict "$out/base/top/out/results.txt" "${test#* }"); fi
@@ -282,6 +286,7 @@ wait
 awk -F'\t' 'NR > 1 { cpu += $4; build += $5; hits += $8; compiles += $7 }
   END { printf "mutant rows: %d CPU-seconds, %d in builds, %d of %d compiles from ccache\n", cpu, build, hits, compiles }' \
   "$out/cost.tsv"
+cat "$out"/base/*/time 2>/dev/null | awk '$1 ~ /^[0-9.]+$/ { cpu += $2 + $3 } END { printf "baselines: %d CPU-seconds\n", cpu }'
 
 # survivors and time-outs fail unless waived, at most two waivers
 waived=$(grep -v '^#' "$waivers" 2>/dev/null | awk 'NF > 1 { print $1 }')
