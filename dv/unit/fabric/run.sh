@@ -98,7 +98,9 @@ for bench in $benches; do
   esac
 done
 
-# CPU-seconds of each build come from GNU time where it is installed
+# CPU-seconds of each build come from GNU time where it is installed. OPT_SLOW is left empty,
+# which is -O0 as well, because two precompiled headers made by one command share a ccache entry
+# that holds only one of them, and every file built on the other misses on the next build.
 build_bench() {
   local name=$1 top=$2
   shift 2
@@ -107,7 +109,7 @@ build_bench() {
   ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing --x-initial unique \
     --top-module "$top" +incdir+rtl/include \
     --Mdir "$out/${name}_obj" -o "$top" --build-jobs 2 --output-groups 0 \
-    -MAKEFLAGS "OPT_FAST=${OPT:--O0}" -MAKEFLAGS "OPT_GLOBAL=${OPT:--O0}" -MAKEFLAGS "OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=${OPT:--O0}" -MAKEFLAGS "OPT_GLOBAL=${OPT:--O0}" \
     ${cover[@]+"${cover[@]}"} "$@" > "$out/${name}_build.log" 2>&1
 }
 
