@@ -1,18 +1,20 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/eqy/run.sh id [build folder]
-# JOBS=n runs that many partitions at once (default 2), LIMIT is the wall-clock limit in seconds.
+# Runs <id>.eqy with eqy, or else the miter <id>.sby with SymbiYosys.
+# JOBS=n runs that many eqy partitions at once (default 2), LIMIT is the wall-clock limit in seconds.
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 id=${1:?mutant id}
 config=$root/dv/mutants/eqy/$id.eqy
+miter=$root/dv/mutants/eqy/$id.sby
 table=$root/dv/mutants/table.tsv
 build=$(mkdir -p "${2:-$root/build/eqy}" && cd "${2:-$root/build/eqy}" && pwd)
 dir=$build/$id
 export TMPDIR=${TMPDIR:-/tmp}
 
-if [ ! -f "$config" ]; then
-  echo "FAIL $id (no $config)"
+if [ ! -f "$config" ] && [ ! -f "$miter" ]; then
+  echo "FAIL $id (no $config or $miter)"
   exit 1
 fi
 IFS=$'\t' read -r _ _ file line _ _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -32,19 +34,45 @@ if ! OLD=$old NEW=$new awk -v target="$line" -f "$root/dv/mutants/apply.awk" "$d
 fi
 mv "$dir/gate/$file.mutant" "$dir/gate/$file"
 echo "$id: $file line $(cat "$dir/gate/$file.line")"
-diff "$dir/gold/$file" "$dir/gate/$file"
 
 start=$SECONDS
-(cd "$dir" && timeout "${LIMIT:-3600}" eqy -f -j "${JOBS:-2}" -d work "$config") >"$dir/eqy.log" 2>&1
+if [ -f "$config" ]; then
+  diff "$dir/gold/$file" "$dir/gate/$file"
+  (cd "$dir" && timeout "${LIMIT:-3600}" eqy -f -j "${JOBS:-2}" -d work "$config") >"$dir/eqy.log" 2>&1
+  rc=$?
+  seconds=$((SECONDS - start))
+
+  # eqy writes PASS only when every partition is proved
+  if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+    partitions=$(grep -c 'Successfully proved equivalence of partition' "$dir/eqy.log")
+    echo "PASS $id equivalent, $partitions partitions ($seconds s)"
+  else
+    echo "FAIL $id (rc $rc, $seconds s, see $dir/eqy.log)"
+    grep -m 5 'Failed to prove\|ERROR' "$dir/eqy.log"
+    exit 1
+  fi
+  exit 0
+fi
+
+# The miter holds both copies, so the mutated module is renamed to <module>_gate, and the
+# diff must show that line and the fault only.
+module=$(basename "$file" .v)
+sed -i "s/^module $module (/module ${module}_gate (/" "$dir/gate/$file"
+diff "$dir/gold/$file" "$dir/gate/$file"
+if [ "$(diff "$dir/gold/$file" "$dir/gate/$file" | grep -c '^[<>]')" -ne 4 ]; then
+  echo "FAIL $id (gate copy differs in more than the module name and the fault)"
+  exit 1
+fi
+cp "$miter" "$root/dv/mutants/eqy/${id}_miter.sv" "$dir/"
+(cd "$dir" && timeout "${LIMIT:-3600}" sby -f -d work "$id.sby") >"$dir/sby.log" 2>&1
 rc=$?
 seconds=$((SECONDS - start))
 
-# eqy writes PASS only when every partition is proved
-if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
-  partitions=$(grep -c 'Successfully proved equivalence of partition' "$dir/eqy.log")
-  echo "PASS $id equivalent, $partitions partitions ($seconds s)"
+# sby ends with DONE (PASS) only when the base case and the induction step are both proved
+if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'DONE (PASS, rc=0)' "$dir/sby.log"; then
+  echo "PASS $id equivalent, miter proved by induction ($seconds s)"
 else
-  echo "FAIL $id (rc $rc, $seconds s, see $dir/eqy.log)"
-  grep -m 5 'Failed to prove\|ERROR' "$dir/eqy.log"
+  echo "FAIL $id (rc $rc, $seconds s, see $dir/sby.log)"
+  grep -m 5 'Assert failed\|ERROR\|DONE' "$dir/sby.log"
   exit 1
 fi
