@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/eqy/run.sh id [build folder]
-# Runs <id>.eqy with eqy, or else the miter <id>.sby with SymbiYosys.
+# Runs <id>.eqy with eqy, or else a SymbiYosys miter, either written by miter.py from <id>.miter
+# or given as <id>.sby with <id>_miter.sv.
 # JOBS=n runs that many eqy partitions at once (default 2), LIMIT is the wall-clock limit in seconds.
 set -u
 
@@ -8,13 +9,14 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 id=${1:?mutant id}
 config=$root/dv/mutants/eqy/$id.eqy
 miter=$root/dv/mutants/eqy/$id.sby
+generated=$root/dv/mutants/eqy/$id.miter
 table=$root/dv/mutants/table.tsv
 build=$(mkdir -p "${2:-$root/build/eqy}" && cd "${2:-$root/build/eqy}" && pwd)
 dir=$build/$id
 export TMPDIR=${TMPDIR:-/tmp}
 
-if [ ! -f "$config" ] && [ ! -f "$miter" ]; then
-  echo "FAIL $id (no $config or $miter)"
+if [ ! -f "$config" ] && [ ! -f "$miter" ] && [ ! -f "$generated" ]; then
+  echo "FAIL $id (no $config, $miter or $generated)"
   exit 1
 fi
 IFS=$'\t' read -r _ _ file line _ _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -57,13 +59,20 @@ fi
 # The miter holds both copies, so the mutated module is renamed to <module>_gate, and the
 # diff must show that line and the fault only.
 module=$(basename "$file" .v)
-sed -i "s/^module $module (/module ${module}_gate (/" "$dir/gate/$file"
+sed -i "s/^module $module\([ #(]\)/module ${module}_gate\1/" "$dir/gate/$file"
 diff "$dir/gold/$file" "$dir/gate/$file"
 if [ "$(diff "$dir/gold/$file" "$dir/gate/$file" | grep -c '^[<>]')" -ne 4 ]; then
   echo "FAIL $id (gate copy differs in more than the module name and the fault)"
   exit 1
 fi
-cp "$miter" "$root/dv/mutants/eqy/${id}_miter.sv" "$dir/"
+if [ -f "$generated" ]; then
+  if ! python3 "$root/dv/mutants/eqy/miter.py" "$generated" "$dir"; then
+    echo "FAIL $id (miter not written, see $dir/design_list.log)"
+    exit 1
+  fi
+else
+  cp "$miter" "$root/dv/mutants/eqy/${id}_miter.sv" "$dir/"
+fi
 (cd "$dir" && timeout "${LIMIT:-3600}" sby -f -d work "$id.sby") >"$dir/sby.log" 2>&1
 rc=$?
 seconds=$((SECONDS - start))
