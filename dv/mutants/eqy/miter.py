@@ -26,7 +26,7 @@ def read_config(path):
             elif key == "differs":
                 name, _, condition = value.partition(" ")
                 config["differs"].append((name, condition.strip()))
-            elif key in ("top", "clock", "reset", "depth", "engine"):
+            elif key in ("top", "clock", "reset", "depth", "engine", "prepare"):
                 config[key] = value
             else:
                 sys.exit(f"unknown key {key} in {path}")
@@ -163,6 +163,8 @@ def write_miter(config, module, registers, memories, identifier, path):
 
 def write_sby(config, wrapper, identifier, mutated, path):
     gold_files = " ".join(f"gold/{name}" for name in config["files"])
+    # small designs go to the solver bit by bit, large memories stay arrays
+    prepare = config.get("prepare", "memory_map; opt -full; techmap; opt -fast")
     with open(path, "w") as handle:
         handle.write(
             "[options]\nmode prove\n"
@@ -170,7 +172,8 @@ def write_sby(config, wrapper, identifier, mutated, path):
             f"[engines]\nsmtbmc {config.get('engine', 'bitwuzla')}\n\n"
             "[script]\n"
             f"read_slang -I gold/rtl/include --top {wrapper} {identifier}_miter.sv {gold_files} gate/{mutated}\n"
-            f"prep -top {wrapper}\nmemory_map\nopt -full\ntechmap\nopt -fast\n\n"
+            f"prep -top {wrapper}\n"
+            + "\n".join(command.strip() for command in prepare.split(";")) + "\n\n"
             f"[files]\n{identifier}_miter.sv\ngold\ngate\n"
         )
 
