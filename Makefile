@@ -117,10 +117,8 @@ mutants:
 COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_UNITS ?= $(UNIT_SCRIPTS)
-# The lookup testbench fails 24 of its 36 runs when built with --coverage-line and passes them all
-# without it, a race between the testbench and the design not yet found, so it runs without
-# coverage here and adds no data to the report.
-COVERAGE_PLAIN := dv/unit/lookup/run.sh
+# Unit testbenches listed here run without coverage and add no data to the report.
+COVERAGE_PLAIN :=
 COVERAGE_UNIT_DIRS := $(foreach script,$(COVERAGE_UNITS),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script)))))
 COVERAGE_DATA_DIRS := $(foreach script,$(filter-out $(COVERAGE_PLAIN),$(COVERAGE_UNITS)),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script)))))
 

@@ -588,6 +588,24 @@ module tb_lookup;
   int rr_way[ENTRIES];
   bit rr_reserve[ENTRIES];
 
+  // Registered copy of the entry and writeback models, loaded with nonblocking assignments at the
+  // end of the clocked model, for the design inputs below. Read directly, the blocking updates of
+  // the model reached the design in the same edge or one edge later depending on the evaluation
+  // order, which line coverage changes.
+  bit q_valid[ENTRIES];
+  int q_kind[ENTRIES];
+  logic [41:0] q_line[ENTRIES];
+  int q_set[ENTRIES];
+  int q_way[ENTRIES];
+  int q_src[ENTRIES];
+  bit q_victim[ENTRIES];
+  logic [41:0] q_vline[ENTRIES];
+  int q_merges[ENTRIES];
+  int q_phase[ENTRIES];
+  int q_max_entries;
+  bit q_take_valid;
+  int q_take_idx;
+
   function automatic bit reserves_way(int i);
     return e_kind[i] != 1;
   endfunction
@@ -600,44 +618,44 @@ module tb_lookup;
     ms_cam_mergeable_t2 = 1'b0;
     ms_set_ways_t2 = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (e_valid[i]) begin
-        if (e_line[i] == tp_cam_line_t2) begin
+      if (q_valid[i]) begin
+        if (q_line[i] == tp_cam_line_t2) begin
           ms_cam_hit_t2 = 1'b1;
           ms_cam_idx_t2 = 6'(i);
           ms_cam_victim_t2 = 1'b0;
-          ms_cam_mergeable_t2 = e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
-        end else if (e_victim[i] && e_vline[i] == tp_cam_line_t2) begin
+          ms_cam_mergeable_t2 = q_kind[i] == 0 && q_phase[i] == PH_WAIT && q_merges[i] < 4;
+        end else if (q_victim[i] && q_vline[i] == tp_cam_line_t2) begin
           ms_cam_hit_t2 = 1'b1;
           ms_cam_idx_t2 = 6'(i);
           ms_cam_victim_t2 = 1'b1;
           // the flag describes the entry, whichever of its lines matched
-          ms_cam_mergeable_t2 = e_kind[i] == 0 && e_phase[i] == PH_WAIT && e_merges[i] < 4;
+          ms_cam_mergeable_t2 = q_kind[i] == 0 && q_phase[i] == PH_WAIT && q_merges[i] < 4;
         end
-        if (e_set[i] == int'(tp_cam_set_t2) && reserves_way(i)) ms_set_ways_t2[e_way[i]] = 1'b1;
+        if (q_set[i] == int'(tp_cam_set_t2) && q_kind[i] != 1) ms_set_ways_t2[q_way[i]] = 1'b1;
       end
     end
   end
 
   always_comb begin
     ms_alloc_idx = 6'd63;
-    for (int i = 31; i >= 0; i--) if (!e_valid[i] && i < max_entries) ms_alloc_idx = 6'(i);
+    for (int i = 31; i >= 0; i--) if (!q_valid[i] && i < q_max_entries) ms_alloc_idx = 6'(i);
     if (tp_alloc_kind_t3 == 2'd3) ms_alloc_idx = 6'(MAINT);
   end
 
-  assign ms_maint_free = !e_valid[MAINT];
+  assign ms_maint_free = !q_valid[MAINT];
 
   // grant credits taken by the entries
   logic take_valid;
   int take_idx;
   logic count_take;
   logic [3:0] count_dest;
-  assign ms_gntd_take = count_take || (take_valid && tp_gntd_avail[e_src[take_idx]]);
-  assign ms_gntd_dest = count_take ? count_dest : 4'(e_src[take_idx]);
+  assign ms_gntd_take = count_take || (q_take_valid && tp_gntd_avail[q_src[q_take_idx]]);
+  assign ms_gntd_dest = count_take ? count_dest : 4'(q_src[q_take_idx]);
 
   always_comb begin
     ms_free_count = '0;
     for (int i = 0; i < 32; i++)
-    if (!e_valid[i] && i < max_entries) ms_free_count = ms_free_count + 6'd1;
+    if (!q_valid[i] && i < q_max_entries) ms_free_count = ms_free_count + 6'd1;
   end
 
   // destination grant buffers
@@ -651,12 +669,14 @@ module tb_lookup;
   bit wb_got_array[16];
   bit wb_released[16];
   int wb_timer[16];
+  bit q_wb_busy[16];
+  int q_wb_capacity;
 
   always_comb begin
     mm_wb_avail = 1'b0;
     mm_wb_free_idx = '0;
     for (int i = 15; i >= 0; i--)
-    if (!wb_busy[i] && i < wb_capacity) begin
+    if (!q_wb_busy[i] && i < q_wb_capacity) begin
       mm_wb_avail = 1'b1;
       mm_wb_free_idx = 4'(i);
     end
@@ -1859,6 +1879,22 @@ module tb_lookup;
         open_reqs--;
       end
     end
+
+    q_valid <= e_valid;
+    q_kind <= e_kind;
+    q_line <= e_line;
+    q_set <= e_set;
+    q_way <= e_way;
+    q_src <= e_src;
+    q_victim <= e_victim;
+    q_vline <= e_vline;
+    q_merges <= e_merges;
+    q_phase <= e_phase;
+    q_max_entries <= max_entries;
+    q_take_valid <= take_valid;
+    q_take_idx <= take_idx;
+    q_wb_busy <= wb_busy;
+    q_wb_capacity <= wb_capacity;
   end
 
   // back door compare of the arrays with the reference
