@@ -592,19 +592,19 @@ module tb_lookup;
   // end of the clocked model, for the design inputs below. Read directly, the blocking updates of
   // the model reached the design in the same edge or one edge later depending on the evaluation
   // order, which line coverage changes.
-  bit q_valid[ENTRIES];
-  int q_kind[ENTRIES];
-  logic [41:0] q_line[ENTRIES];
-  int q_set[ENTRIES];
-  int q_way[ENTRIES];
-  int q_src[ENTRIES];
-  bit q_victim[ENTRIES];
-  logic [41:0] q_vline[ENTRIES];
-  int q_merges[ENTRIES];
-  int q_phase[ENTRIES];
-  int q_max_entries;
-  bit q_take_valid;
-  int q_take_idx;
+  bit e_valid_q[ENTRIES];
+  int e_kind_q[ENTRIES];
+  logic [41:0] e_line_q[ENTRIES];
+  int e_set_q[ENTRIES];
+  int e_way_q[ENTRIES];
+  int e_src_q[ENTRIES];
+  bit e_victim_q[ENTRIES];
+  logic [41:0] e_vline_q[ENTRIES];
+  int e_merges_q[ENTRIES];
+  int e_phase_q[ENTRIES];
+  int max_entries_q;
+  bit take_valid_q;
+  int take_idx_q;
 
   function automatic bit reserves_way(int i);
     return e_kind[i] != 1;
@@ -618,44 +618,44 @@ module tb_lookup;
     ms_cam_mergeable_t2 = 1'b0;
     ms_set_ways_t2 = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (q_valid[i]) begin
-        if (q_line[i] == tp_cam_line_t2) begin
+      if (e_valid_q[i]) begin
+        if (e_line_q[i] == tp_cam_line_t2) begin
           ms_cam_hit_t2 = 1'b1;
           ms_cam_idx_t2 = 6'(i);
           ms_cam_victim_t2 = 1'b0;
-          ms_cam_mergeable_t2 = q_kind[i] == 0 && q_phase[i] == PH_WAIT && q_merges[i] < 4;
-        end else if (q_victim[i] && q_vline[i] == tp_cam_line_t2) begin
+          ms_cam_mergeable_t2 = e_kind_q[i] == 0 && e_phase_q[i] == PH_WAIT && e_merges_q[i] < 4;
+        end else if (e_victim_q[i] && e_vline_q[i] == tp_cam_line_t2) begin
           ms_cam_hit_t2 = 1'b1;
           ms_cam_idx_t2 = 6'(i);
           ms_cam_victim_t2 = 1'b1;
           // the flag describes the entry, whichever of its lines matched
-          ms_cam_mergeable_t2 = q_kind[i] == 0 && q_phase[i] == PH_WAIT && q_merges[i] < 4;
+          ms_cam_mergeable_t2 = e_kind_q[i] == 0 && e_phase_q[i] == PH_WAIT && e_merges_q[i] < 4;
         end
-        if (q_set[i] == int'(tp_cam_set_t2) && q_kind[i] != 1) ms_set_ways_t2[q_way[i]] = 1'b1;
+        if (e_set_q[i] == int'(tp_cam_set_t2) && e_kind_q[i] != 1) ms_set_ways_t2[e_way_q[i]] = 1'b1;
       end
     end
   end
 
   always_comb begin
     ms_alloc_idx = 6'd63;
-    for (int i = 31; i >= 0; i--) if (!q_valid[i] && i < q_max_entries) ms_alloc_idx = 6'(i);
+    for (int i = 31; i >= 0; i--) if (!e_valid_q[i] && i < max_entries_q) ms_alloc_idx = 6'(i);
     if (tp_alloc_kind_t3 == 2'd3) ms_alloc_idx = 6'(MAINT);
   end
 
-  assign ms_maint_free = !q_valid[MAINT];
+  assign ms_maint_free = !e_valid_q[MAINT];
 
   // grant credits taken by the entries
   logic take_valid;
   int take_idx;
   logic count_take;
   logic [3:0] count_dest;
-  assign ms_gntd_take = count_take || (q_take_valid && tp_gntd_avail[q_src[q_take_idx]]);
-  assign ms_gntd_dest = count_take ? count_dest : 4'(q_src[q_take_idx]);
+  assign ms_gntd_take = count_take || (take_valid_q && tp_gntd_avail[e_src_q[take_idx_q]]);
+  assign ms_gntd_dest = count_take ? count_dest : 4'(e_src_q[take_idx_q]);
 
   always_comb begin
     ms_free_count = '0;
     for (int i = 0; i < 32; i++)
-    if (!q_valid[i] && i < q_max_entries) ms_free_count = ms_free_count + 6'd1;
+    if (!e_valid_q[i] && i < max_entries_q) ms_free_count = ms_free_count + 6'd1;
   end
 
   // destination grant buffers
@@ -669,14 +669,14 @@ module tb_lookup;
   bit wb_got_array[16];
   bit wb_released[16];
   int wb_timer[16];
-  bit q_wb_busy[16];
-  int q_wb_capacity;
+  bit wb_busy_q[16];
+  int wb_capacity_q;
 
   always_comb begin
     mm_wb_avail = 1'b0;
     mm_wb_free_idx = '0;
     for (int i = 15; i >= 0; i--)
-    if (!q_wb_busy[i] && i < q_wb_capacity) begin
+    if (!wb_busy_q[i] && i < wb_capacity_q) begin
       mm_wb_avail = 1'b1;
       mm_wb_free_idx = 4'(i);
     end
@@ -1880,21 +1880,21 @@ module tb_lookup;
       end
     end
 
-    q_valid <= e_valid;
-    q_kind <= e_kind;
-    q_line <= e_line;
-    q_set <= e_set;
-    q_way <= e_way;
-    q_src <= e_src;
-    q_victim <= e_victim;
-    q_vline <= e_vline;
-    q_merges <= e_merges;
-    q_phase <= e_phase;
-    q_max_entries <= max_entries;
-    q_take_valid <= take_valid;
-    q_take_idx <= take_idx;
-    q_wb_busy <= wb_busy;
-    q_wb_capacity <= wb_capacity;
+    e_valid_q <= e_valid;
+    e_kind_q <= e_kind;
+    e_line_q <= e_line;
+    e_set_q <= e_set;
+    e_way_q <= e_way;
+    e_src_q <= e_src;
+    e_victim_q <= e_victim;
+    e_vline_q <= e_vline;
+    e_merges_q <= e_merges;
+    e_phase_q <= e_phase;
+    max_entries_q <= max_entries;
+    take_valid_q <= take_valid;
+    take_idx_q <= take_idx;
+    wb_busy_q <= wb_busy;
+    wb_capacity_q <= wb_capacity;
   end
 
   // back door compare of the arrays with the reference
