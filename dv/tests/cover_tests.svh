@@ -9,6 +9,29 @@
     else cover_traffic_cycles <= cover_traffic_cycles + 1;
   end
 
+  // memory read beats answered with DECERR, per bank
+  int cover_decerr_beats[BANKS];
+
+  // snoop responses whose last beat is poisoned, per core
+  int cover_srsp_poisoned[CORES];
+
+  // errors of bank 0 that found no place to wait
+  int cover_errors_lost = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++)
+        if (m_axi_rvalid[bank] && m_axi_rready[bank] && m_axi_rresp[bank*2+:2] == 2'b11)
+          cover_decerr_beats[bank]++;
+      for (int core = 0; core < CORES; core++)
+        if (core_srsp_valid[core] && core_srsp_ready[core] && core_srsp_last[core] &&
+            core_srsp_has_data[core] && core_srsp_poison[core])
+          cover_srsp_poisoned[core]++;
+      if (u_top.gen_bank[0].u_bank.bk_err_valid && u_top.gen_bank[0].u_bank.bk_err_lost)
+        cover_errors_lost++;
+    end
+  end
+
   class cover_tests;
 
     static function logic [47:0] cover_address(input int bank, input int set, input int word);
@@ -363,8 +386,453 @@
         end
     endtask
 
+    // grants of one opcode to a core and line since a cycle, with the last of them
+    static function int cover_grants_of(input int core, input logic [47:0] addr,
+                                        input logic [3:0] opcode, input longint since,
+                                        output err_grant_t grant);
+      int count;
+      count = 0;
+      foreach (err_grants[index])
+        if (err_grants[index].core == core && err_grants[index].line == addr[47:6] &&
+            err_grants[index].opcode == opcode && err_grants[index].cycle >= since) begin
+          grant = err_grants[index];
+          count++;
+        end
+      return count;
+    endfunction
+
+    // a line whose beat 1 memory returns with ruser set
+    static function void cover_poison_in_memory(input logic [47:0] addr);
+      error_tests::err_poke_beat({addr[47:6], 6'd32}, 1'b1);
+      yl2_ref_poison_beats(longint'(addr[47:6]), 'b10);
+    endfunction
+
+    // poisoned grants of ReadUnique and Upgrade, and a poisoned snoop response
+    static task test_cover_poison_grants();
+      logic [47:0] addr;
+      err_grant_t grant;
+      longint start;
+      int poisoned_before[CORES];
+      int with_data;
+      int second;
+
+      // store miss on a line whose beat 1 comes back from memory poisoned
+      addr = cover_address(1, 60, 0);
+      cover_poison_in_memory(addr);
+      start = cycle_count;
+      push(2, CMD_STORE, addr);
+      wait_idle(20);
+      if (cover_grants_of(2, addr, OPC_READ_UNIQUE, start, grant) != 1)
+        cover_fail(addr, "ReadUnique of a poisoned line not granted once");
+      else if (grant.state != 2'(ST_E) || !grant.has_data || grant.poison != 2'b10)
+        cover_fail(addr, $sformatf("ReadUnique of a poisoned line granted state %0d data %0d poison %b, expected E with data poisoned on beat 1",
+                                   grant.state, grant.has_data, grant.poison));
+      check_dir(addr, 8'b0000_0100, 2, -1, "ReadUnique of a poisoned line");
+
+      // Cores 0 and 1 share a poisoned line and store to it in the same cycle. The Upgrade looked
+      // up second finds its copy invalidated by the first, so it is served as a ReadUnique: the
+      // first core answers its snoop with the Modified line, beat 1 still poisoned, and the
+      // second core is granted E with that data.
+      addr = cover_address(2, 61, 0);
+      cover_poison_in_memory(addr);
+      push(0, CMD_LOAD, addr);
+      wait_idle(8);
+      push(1, CMD_LOAD, addr);
+      wait_idle(20);
+      check_dir(addr, 8'b0000_0011, NONE, -1, "poisoned line shared by cores 0 and 1");
+      foreach (poisoned_before[core]) poisoned_before[core] = cover_srsp_poisoned[core];
+      @(negedge clk);
+      start = cycle_count;
+      push(0, CMD_STORE, addr);
+      push(1, CMD_STORE, addr);
+      wait_idle(20);
+      with_data = 0;
+      second = -1;
+      for (int core = 0; core < 2; core++) begin
+        if (cover_grants_of(core, addr, OPC_UPGRADE, start, grant) != 1) begin
+          cover_fail(addr, $sformatf("Upgrade of core %0d not granted once", core));
+          continue;
+        end
+        if (grant.state != 2'(ST_E))
+          cover_fail(addr, $sformatf("Upgrade of core %0d granted state %0d", core, grant.state));
+        if (grant.has_data) begin
+          with_data++;
+          second = core;
+          if (grant.poison != 2'b10)
+            cover_fail(addr, $sformatf("Upgrade of core %0d granted with poison %b, expected 10", core,
+                                       grant.poison));
+        end
+      end
+      if (with_data != 1)
+        cover_fail(addr, $sformatf("%0d of the two racing Upgrades granted with data, expected 1",
+                                   with_data));
+      if (second >= 0) begin
+        if (cover_srsp_poisoned[1-second] == poisoned_before[1-second])
+          cover_fail(addr, $sformatf("core %0d answered the snoop without a poisoned beat", 1 - second));
+        check_dir(addr, 8'(1 << second), second, -1, "poisoned line after the racing Upgrades");
+      end
+    endtask
+
+    // fills answered with read errors until one is DECERR
+    static task test_cover_read_decerr();
+      int bank;
+      logic [47:0] first;
+      int decerr_before;
+      bank = 3;
+      decerr_before = cover_decerr_beats[bank];
+      error_tests::err_read_errors(bank, 100);
+      for (int index = 0; index < 16 && cover_decerr_beats[bank] == decerr_before; index++) begin
+        logic [47:0] addr;
+        longint start;
+        addr = cover_address(bank, 70 + index, 0);
+        if (index == 0) first = addr;
+        yl2_ref_poison_beats(longint'(addr[47:6]), 'b11);
+        start = cycle_count;
+        push(0, CMD_LOAD, addr);
+        wait_idle(16);
+        error_tests::err_expect_grant(0, addr, start, 2'b11, "fill answered with a read error");
+      end
+      error_tests::err_read_errors(bank, 0);
+      if (cover_decerr_beats[bank] == decerr_before)
+        cover_fail(first, "none of 16 fills answered with errors was DECERR");
+      csr_tests::csr_expect_log(CSR_LOG_READ_RESPONSE, bank, 0, 0, first, 1'b1, -1, 1,
+                                "fills answered with read errors");
+      csr_tests::csr_expect("IRQ_STATUS", (32'h1 << CSR_IRQ_MEM_READ) | (32'h1 << CSR_IRQ_OVERFLOW),
+                            32'h7F, "fills answered with read errors");
+
+      // the bank still serves misses
+      push(1, CMD_STORE, cover_address(bank, 90, 0));
+      wait_idle(16);
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+    endtask
+
+    // one beat holding a correctable and an uncorrectable word
+    static task test_cover_data_mixed_beat();
+      int bank;
+      logic [47:0] addr;
+      logic [ERR_WORD_BITS-1:0] good;
+      longint corrected[2];
+      longint uncorrectable[2];
+      longint start;
+      int way;
+      logic [DIR_BITS-1:0] dir;
+      bank = 3;
+
+      addr = cover_address(bank, 80, 0);
+      push(1, CMD_STORE, {addr[47:6], 3'd5, 3'd0});
+      push(1, CMD_EVICT, addr);
+      wait_idle(20);
+      if (!dir_lookup(addr[47:6], way, dir)) begin
+        cover_fail(addr, "line not in the L2 after its eviction");
+        return;
+      end
+      csr_tests::csr_counter(bank, CSR_EV_DATA_CORRECTED, corrected[0]);
+      csr_tests::csr_counter(bank, CSR_EV_DATA_UNCORRECTABLE, uncorrectable[0]);
+      good = error_tests::err_data_word(addr, 1, 2);
+      @(negedge clk);
+      error_tests::err_flip_data(addr, 1, 2, 7);
+      error_tests::err_flip_data(addr, 1, 6, 3);
+      error_tests::err_flip_data(addr, 1, 6, 20);
+      yl2_ref_poison_beats(longint'(addr[47:6]), 'b10);
+      start = cycle_count;
+      push(0, CMD_LOAD, addr);
+      wait_idle(20);
+
+      error_tests::err_expect_grant(0, addr, start, 2'b10, "beat with a corrected and an uncorrectable word");
+      csr_tests::csr_counter(bank, CSR_EV_DATA_CORRECTED, corrected[1]);
+      csr_tests::csr_counter(bank, CSR_EV_DATA_UNCORRECTABLE, uncorrectable[1]);
+      if (corrected[1] - corrected[0] != 1 || uncorrectable[1] - uncorrectable[0] != 1)
+        cover_fail(addr, $sformatf("%0d corrected and %0d uncorrectable beats counted, expected one each",
+                                   corrected[1] - corrected[0], uncorrectable[1] - uncorrectable[0]));
+      csr_tests::csr_expect_log(CSR_LOG_DATA, bank, way, 1, addr, 1'b1, error_tests::err_set(addr), 0,
+                                "beat with a corrected and an uncorrectable word");
+      if (error_tests::err_data_word(addr, 1, 2) != good)
+        cover_fail(addr, $sformatf("array word %h after the read, expected the corrected %h",
+                                   error_tests::err_data_word(addr, 1, 2), good));
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+    endtask
+
+    // Misses in two sets of bank 0 full of dirty lines read their lines and write their victims
+    // back while the memory answers every read and write with an error, so R and B errors arrive
+    // together and the bank has more memory response errors than it can keep.
+    static task test_cover_error_lost();
+      logic [47:0] dirty[$];
+      logic [47:0] misses[$];
+      logic [31:0] log;
+      longint start;
+      int lost_before;
+      int bank;
+      bank = 0;
+      for (int set = 110; set < 112; set++)
+        for (int way = 0; way < 16; way++) begin
+          dirty.push_back(cover_address(bank, set, way % 8));
+          push(4 + way % 4, CMD_STORE, dirty[dirty.size()-1]);
+          push(4 + way % 4, CMD_EVICT, dirty[dirty.size()-1]);
+        end
+      wait_idle(20);
+      lost_before = cover_errors_lost;
+
+      memory_knobs(bank, 40, 100, 1'b0, 1'b0);
+      error_tests::err_read_errors(bank, 100);
+      start = cycle_count;
+      for (int core = 0; core < 4; core++)
+        for (int index = 0; index < 6; index++) begin
+          logic [47:0] addr;
+          addr = cover_address(bank, 110 + index % 2, 0);
+          yl2_ref_poison_beats(longint'(addr[47:6]), 'b11);
+          push(core, CMD_LOAD, addr);
+          misses.push_back(addr);
+        end
+      wait_idle(20);
+      error_tests::err_read_errors(bank, 0);
+      memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+
+      foreach (misses[index])
+        error_tests::err_expect_grant(index / 6, misses[index], start, 2'b11,
+                                      "fill answered with a read error");
+      $display("COVER %0d errors of bank %0d found no place to wait", cover_errors_lost - lost_before,
+               bank);
+      if (cover_errors_lost == lost_before)
+        cover_fail(misses[0], "every error of the bank found a place to wait");
+      csr_tests::csr_read("ERR_LOG", log);
+      if (!log[0] || !log[1] || int'(log[9:8]) != bank)
+        cover_fail(misses[0], $sformatf("ERR_LOG %h, expected valid with overflow from bank %0d", log,
+                                        bank));
+      csr_tests::csr_expect("IRQ_STATUS", (32'h1 << CSR_IRQ_MEM_READ) | (32'h1 << CSR_IRQ_MEM_WRITE) |
+                            (32'h1 << CSR_IRQ_OVERFLOW), 32'h7F, "errors lost");
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+    endtask
+
+    // core 0 leaves its grants waiting while every bank grants it four lines
+    static task test_cover_grant_buffers_full();
+      logic [47:0] lines[$];
+      max_outstanding[0] = 16;
+      grant_ready_pct[0] = 0;
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int index = 0; index < 4; index++) begin
+          lines.push_back(cover_address(bank, 100 + index, index));
+          push(0, CMD_LOAD, lines[lines.size()-1]);
+        end
+      for (int count = 0; count < 2000 && !core_gnt_valid[0]; count++) @(posedge clk);
+      run_cycles(300);
+      if (core_gnt_valid[0] !== 1'b1) cover_fail(lines[0], "no grant waiting at core 0");
+      grant_ready_pct[0] = 100;
+      wait_idle(20);
+      foreach (lines[index])
+        if (yl2_ref_l1_state(0, longint'(lines[index][47:6])) == ST_I)
+          yl2_ref_fail(0, longint'(lines[index]), "load not served after the grants waited");
+    endtask
+
+    // lookups of one set of bank 2 whose replay read the array rather than the corrected row
+    static function bit cover_replay_read(input int set, output bit uncorrectable);
+      logic [SET_BITS-1:0] t3_set;
+      t3_set = u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.t3_hdr[8+:SET_BITS];
+      uncorrectable = (u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.tag_err_double |
+                       u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.state_err_double) != '0;
+      return u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.t3_valid &&
+          u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.t3_ecc_replayed &&
+          !u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.ecc_stale && int'(t3_set) == set &&
+          (uncorrectable || (u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.tag_err_single |
+                             u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.state_err_single) != '0);
+    endfunction
+
+    static function bit cover_replay_ordered(input int set);
+      logic [SET_BITS-1:0] t3_set;
+      t3_set = u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.t3_hdr[8+:SET_BITS];
+      return u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.t3_valid &&
+          u_top.gen_bank[2].u_bank.u_tagpipe.u_dec.done_ecc_t3 && int'(t3_set) == set;
+    endfunction
+
+    // A correctable error in one way of a set of bank 2 comes back every cycle while ReadUncached
+    // hits keep the bank's data array busy, so the lookup pipeline is held now and then and a
+    // replay can read the array after the correction. Whenever a lookup of the set is sent to
+    // replay, an invalid way of the set takes an uncorrectable error, up to six ways, so a replay
+    // that reads the array finds both kinds.
+    static task ecc_held_case(input bit state_array, input int set);
+      logic [47:0] stuck_line;
+      logic [47:0] hot[8];
+      logic [63:0] stuck_word;
+      int bank;
+      int stuck_way;
+      int word_bits;
+      int stuck_index;
+      int injected;
+      int ordered;
+      int replays_read;
+      int replays_uncorrectable;
+      int next_core;
+      bit broken[16];
+      logic [DIR_BITS-1:0] dir;
+      longint corrected[2];
+      longint fatal[2];
+      string what;
+
+      bank = 2;
+      what = state_array ? "state array under data pressure" : "tag array under data pressure";
+      stuck_line = cover_address(bank, set, 0);
+      push(1, CMD_LOAD, stuck_line);
+      push(1, CMD_EVICT, stuck_line);
+      for (int index = 0; index < 8; index++) begin
+        hot[index] = cover_address(bank, set + 4 * (index + 1), index);
+        push(2, CMD_LOAD, hot[index]);
+        push(2, CMD_EVICT, hot[index]);
+      end
+      wait_idle(20);
+      if (!dir_lookup(stuck_line[47:6], stuck_way, dir)) begin
+        cover_fail(stuck_line, $sformatf("%s: line not in the L2", what));
+        return;
+      end
+      word_bits = state_array ? state_word_bits : tag_word_bits;
+      stuck_index = stuck_way * word_bits + word_bits - 1;
+      stuck_word = state_array ? csr_tests::csr_state_word(bank, set, stuck_way) :
+          csr_tests::csr_tag_word(bank, set, stuck_way);
+      csr_tests::csr_counter(bank, state_array ? CSR_EV_STATE_CORRECTED : CSR_EV_TAG_CORRECTED,
+                             corrected[0]);
+      csr_tests::csr_counter(bank, state_array ? CSR_EV_STATE_FATAL : CSR_EV_TAG_FATAL, fatal[0]);
+
+      foreach (broken[way]) broken[way] = 1'b0;
+      injected = 0;
+      ordered = 0;
+      replays_read = 0;
+      replays_uncorrectable = 0;
+      next_core = 4;
+      for (int count = 0;
+           count < 3000 && (replays_uncorrectable == 0 || replays_read == replays_uncorrectable);
+           count++) begin
+        bit uncorrectable;
+        @(negedge clk);
+        if (state_array) force_state_bit(bank, set, stuck_index, ~stuck_word[word_bits-1]);
+        else force_tag_bit(bank, set, stuck_index, ~stuck_word[word_bits-1]);
+        if (cover_replay_read(set, uncorrectable)) begin
+          replays_read++;
+          if (uncorrectable) replays_uncorrectable++;
+        end
+
+        // two bits of the next invalid way, after every other lookup sent to replay
+        if (cover_replay_ordered(set)) ordered++;
+        if (cover_replay_ordered(set) && ordered % 2 == 0 && injected < 6) begin
+          for (int way = 0; way < 16; way++) begin
+            if (way == stuck_way || broken[way] || csr_tests::csr_way_valid(bank, set, way)) continue;
+            broken[way] = 1'b1;
+            if (state_array) begin
+              csr_tests::csr_flip_state(bank, set, way * word_bits + 4);
+              csr_tests::csr_flip_state(bank, set, way * word_bits + 9);
+            end else begin
+              csr_tests::csr_flip_tag(bank, set, way * word_bits + word_bits - 1);
+              csr_tests::csr_flip_tag(bank, set, way * word_bits + word_bits - 2);
+            end
+            injected++;
+            break;
+          end
+        end
+
+        for (int core = 0; core < 4; core++)
+          if (cmd_queue[core].size() < 2)
+            push(core, CMD_READ_UNCACHED, hot[(core + count) % 8]);
+        if (count % 24 == 0) begin
+          push(next_core, CMD_LOAD, stuck_line);
+          push(next_core, CMD_EVICT, stuck_line);
+          next_core = next_core == 7 ? 4 : next_core + 1;
+        end
+      end
+      @(negedge clk);
+      if (state_array) force_state_bit(bank, set, stuck_index, stuck_word[word_bits-1]);
+      else force_tag_bit(bank, set, stuck_index, stuck_word[word_bits-1]);
+      wait_idle(20);
+
+      csr_tests::csr_counter(bank, state_array ? CSR_EV_STATE_CORRECTED : CSR_EV_TAG_CORRECTED,
+                             corrected[1]);
+      csr_tests::csr_counter(bank, state_array ? CSR_EV_STATE_FATAL : CSR_EV_TAG_FATAL, fatal[1]);
+      $display("COVER %s: %0d replays read the array, %0d with an uncorrectable word, %0d ways broken, %0d corrected and %0d uncorrectable lookups",
+               what, replays_read, replays_uncorrectable, injected, corrected[1] - corrected[0],
+               fatal[1] - fatal[0]);
+      if (replays_uncorrectable == 0 || replays_read == replays_uncorrectable)
+        cover_fail(stuck_line, $sformatf("%s: no replay read the array with %s", what,
+                                         replays_uncorrectable == 0 ? "an uncorrectable word" :
+                                         "the correctable word alone"));
+      if (corrected[1] - corrected[0] < 2)
+        cover_fail(stuck_line, $sformatf("%s: %0d corrected lookups under a recurring error", what,
+                                         corrected[1] - corrected[0]));
+      if (injected > 0 && fatal[1] == fatal[0])
+        cover_fail(stuck_line, $sformatf("%s: uncorrectable words not counted", what));
+      check_dir(stuck_line, 8'h00, NONE, 0, $sformatf("%s: line after the replays", what));
+    endtask
+
+    static task test_cover_ecc_replay_held();
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      ecc_held_case(1'b0, 45);
+      ecc_held_case(1'b1, 50);
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+
+      // the retired ways hold words the specification leaves open, so the test ends here
+      for (int core = 0; core < CORES; core++) push(core, CMD_FLUSH, '0);
+      wait_idle(64);
+      finish(yl2_ref_errors() == 0, "reference model");
+    endtask
+
+    // Bank 0's memory stops taking addresses and data while flush-all moves 24 dirty lines into
+    // the writeback buffer. ReadUncached requests to 20 of those lines are then served from the
+    // buffer, and the memory opens again once the first of them is granted, so the AWs of the
+    // flushed lines go out while the forwarded reads hold the buffer's read port.
+    static task test_cover_write_order_full();
+      logic [47:0] dirty[$];
+      longint start;
+      longint done;
+      longint read_start;
+      int bank;
+      bank = 0;
+      for (int index = 0; index < 24; index++) begin
+        dirty.push_back(cover_address(bank, index, index % 8));
+        push(1 + index % 2, CMD_STORE, dirty[index]);
+        push(1 + index % 2, CMD_EVICT, dirty[index]);
+      end
+      wait_idle(20);
+      foreach (dirty[index]) check_dir(dirty[index], 8'h00, NONE, 1, "dirty line before the flush");
+
+      memory_knobs(bank, 20, 0, 1'b0, 1'b0);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+      csr_tests::csr_flush_start(start);
+      run_cycles(300);
+      foreach (dirty[index]) begin
+        int way;
+        logic [DIR_BITS-1:0] dir;
+        if (dir_lookup(dirty[index][47:6], way, dir))
+          cover_fail(dirty[index], "dirty line still present after the walk passed its set");
+      end
+
+      @(negedge clk);
+      read_start = cycle_count;
+      for (int index = 0; index < 20; index++)
+        push(2 + index % 6, CMD_READ_UNCACHED, dirty[index]);
+      for (int count = 0; count < 400 && (core_gnt_valid[7:2] & core_gnt_ready[7:2]) == '0; count++)
+        @(posedge clk);
+      if ((core_gnt_valid[7:2] & core_gnt_ready[7:2]) == '0)
+        cover_fail(dirty[0], "no ReadUncached of a flushed line granted while the memory was closed");
+      memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+      csr_tests::csr_flush_wait(start, 20_000, done);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h0);
+      wait_idle(20);
+      for (int index = 0; index < 20; index++) begin
+        err_grant_t grant;
+        if (cover_grants_of(2 + index % 6, dirty[index], OPC_READ_UNCACHED, read_start, grant) != 1)
+          cover_fail(dirty[index], "ReadUncached of a flushed line not granted once");
+      end
+      foreach (dirty[index]) csr_tests::csr_expect_memory_latest(dirty[index], "flushed line");
+    endtask
+
   endclass
 
+  `TB_TEST(cover_write_order_full, cover_tests::test_cover_write_order_full())
+  `TB_TEST(cover_ecc_replay_held, cover_tests::test_cover_ecc_replay_held())
+  `TB_TEST(cover_poison_grants, cover_tests::test_cover_poison_grants())
+  `TB_TEST(cover_read_decerr, cover_tests::test_cover_read_decerr())
+  `TB_TEST(cover_data_mixed_beat, cover_tests::test_cover_data_mixed_beat())
+  `TB_TEST(cover_error_lost, cover_tests::test_cover_error_lost())
+  `TB_TEST(cover_grant_buffers_full, cover_tests::test_cover_grant_buffers_full())
   `TB_TEST(cover_io_sweep, cover_tests::test_cover_io_sweep())
   `TB_TEST(cover_apb_busy, cover_tests::test_cover_apb_busy())
   `TB_TEST(cover_grant_backlog, cover_tests::test_cover_grant_backlog())
