@@ -775,9 +775,9 @@
     endtask
 
     // Bank 0's memory stops taking addresses and data while flush-all moves 24 dirty lines into
-    // the writeback buffer. ReadUncached requests to 20 of those lines are then served from the
+    // the writeback buffer. ReadUncached requests to 20 of those lines must then be served from the
     // buffer, and the memory opens again once the first of them is granted, so the AWs of the
-    // flushed lines go out while the forwarded reads hold the buffer's read port.
+    // flushed lines meet the forwarded reads at the buffer's read port.
     static task test_cover_write_order_full();
       logic [47:0] dirty[$];
       longint start;
