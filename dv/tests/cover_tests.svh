@@ -574,7 +574,8 @@
       wait_idle(20);
       lost_before = cover_errors_lost;
 
-      memory_knobs(bank, 40, 100, 1'b0, 1'b0);
+      // reads answered as late as writes, so the R and B errors of one miss come together
+      memory_knobs(bank, 20, 100, 1'b0, 1'b0);
       error_tests::err_read_errors(bank, 100);
       start = cycle_count;
       for (int core = 0; core < 4; core++)
