@@ -47,7 +47,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# yl2_tagpipe_dec is combinational with 2,478 ports, which do not fit around
+# the core that 40% utilization gives it, so its core is made larger.
+CORE_UTILIZATION_yl2_tagpipe_dec = 20
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
