@@ -222,3 +222,11 @@ issues.
      - None yet. In ``perf_stream`` the 16 write slots bound the dirty
        passes (listed).
      - ``perf_stream`` (known issue)
+   * - The retirement bound of 24 counted cycles does not count the cycles in
+       which the round-robin completion arbiter grants other entries. With
+       an entry allocated in every cycle, an entry whose last fill beat has
+       arrived waits 25 counted cycles (bounded formal check, step 32).
+     - medium
+     - None yet. The bound must name the arbiter wait, or the arbiter must
+       not pass over an entry whose fill has ended.
+     - ``dv/formal/trial/mshr_retire.sby`` (not in CI), ``yl2_mshr_formal_sva``

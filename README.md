@@ -78,15 +78,18 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make netlist-test`, `make netlist-reset` | the synthesized `yl2_snoop` netlist in the miss unit testbench, and out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
 
 `.ci/run` installs the packages it needs and runs `make lint` first. It then
-runs `make coverage`, which is `make test` with coverage on, beside
-`make elab` at a lower priority, then `make formal` with as many proofs at
-once as there are cores, and `make mutants` last.
+runs `make coverage`, which is `make test` with coverage on, then `make formal`
+with as many proofs at once as there are cores, and `make mutants` last, with
+`make elab` beside it at a lower priority.
 It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 yices, bitwuzla and boolector, Icarus Verilog, ccache and a C compiler.
 Every Verilator C++ compile goes through ccache, whose cache is kept in
 `build/ccache`. A mutant row stops at its first failing case (`FAIL_FAST=1`
-for the unit scripts), and a unit testbench that passed in `make coverage`
-or `make test` on the same commit is not run again as the baseline. The
+for the unit scripts) and builds only the bench its row names. It is built
+with the flags of `make coverage`, so only the files its fault changed are
+compiled again, and a unit testbench or top-level entry that passed in
+`make coverage` on the same commit is not run again as the baseline. The
+fabric and lookup unit testbenches are compiled at `-O0`. The
 top-level suite builds four configurations (the default build and the build
 with all four options left out, each at 512 and at 32 sets) once each. The
 128-set runs are in `dv/tests/soak.txt`.
@@ -108,7 +111,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | line coverage of `rtl/` (macro models excluded) | 90% | 98.9% (3,228 of 3,264 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.4% (1,483 of 1,507 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 808 of 827 points and bins (97.7%), 48 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 21 proofs pass in 125 s with six at once (676 CPU-seconds) in `.ci/run`, 19 complete, one bounded at 12 cycles and one at 10 (`doc/verification.rst`) | `make formal` |
+| formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 55 minutes 12 seconds, with the steps sized for six cores and a layout holding two of the eight (lint 57 s, coverage 1,673 s with elab beside it, formal 125 s, mutants 1,455 s), 15,036 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
@@ -250,25 +253,30 @@ Targets and features not yet met:
   `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as a parameter,
   because Verilator 5.052 drops the covergroup samples of all but one
   instance of a module specialization.
-- Formal: the retirement bound of the miss entries is not proved (a bounded
-  run reached 9 of the 34 steps it needs) and is checked in simulation only.
-  The proof that no two miss entries hold one line is bounded at 10 cycles
-  from reset, for a chosen pair of entries with the tag pipeline's allocation
-  rules as assumptions. The I/O port's same-ID read order is bounded at 12
-  cycles from reset (abc pdr did not close). Crossbar credits are proved for
-  every source and bank, the I/O port's request lane included, but the I/O
-  port's grant buffers are covered by no proof.
+- Formal: every proof of `make formal` is complete, the I/O port's grant
+  buffers included. The retirement bound of the miss entries is not proved,
+  and a bounded check (abc bmc3, `dv/formal/trial/mshr_retire.sby`, not in CI)
+  finds it exceeded at step 32. An entry whose fill has ended is passed over by
+  the round-robin completion arbiter while a new entry is allocated in every
+  cycle, and it retires after 25 counted cycles against the bound of 24. The
+  bound does not name that wait (`doc/verification.rst`, Retirement bound), and
+  `yl2_mshr_formal_sva` still checks the bound as stated. No test has reached
+  the case.
 - Mutants: every row runs in `make mutants`. m37, m43 and m44 moved to the
   fabric testbench, whose build without the prefetcher and whose register map
   case kill them, so m38 is the one row that builds the whole block. Rows m45
   to m53 were drawn from the RTL changed since the previous draw. m48 survived
-  until the lookup testbench gained a flush with no traffic. eqy proves m16
-  equivalent in every partition (`dv/mutants/eqy/run.sh m16`, 1,981 s on a
-  loaded machine, listed in `dv/mutants/equivalent.txt`). m53 is the one open
-  survivor (`dv/mutants/open.txt`), believed equivalent, with no complete
-  proof. In the `.ci/run` above, 48 of the 52 rows were killed, m10 and m21
-  (waived) and m16 (proved equivalent) survived, and m53 survived as the open
-  row.
+  until the lookup testbench gained a flush with no traffic. Row m54 brings
+  back the fault of m27, which left the table when its line in `yl2_mshr` was
+  rewritten, and the miss testbench's maintenance case kills it. The rows of
+  `yl2_mshr`, `yl2_tagpipe_inq` and `yl2_data` whose lines moved into the new
+  sub-units name the new files, with the same fault text. eqy proves m16
+  equivalent in every partition (`dv/mutants/eqy/run.sh m16`), and a
+  SymbiYosys miter proves m53 equivalent by k-induction, comparing every
+  output in every cycle (`dv/mutants/eqy/run.sh m53`, 274 s). Both are listed
+  in `dv/mutants/equivalent.txt` and run by hand, not in CI, and no survivor
+  is open. The two waived rows m10 and m21 have miters
+  (`dv/mutants/eqy/m10.miter`, `m21.miter`) that have not completed a proof.
 - `.ci/run` is too slow for two cores. Its steps took 15,036 CPU-seconds on
   eight cores (mutants 6,886, coverage 6,952, formal 695, elab 392, lint 111),
   which is at least 125 minutes on two cores, over the 120-minute limit. The
@@ -280,17 +288,13 @@ Targets and features not yet met:
 
 Weaknesses found and not yet fixed:
 
-- The lookup unit testbench fails 24 of its 36 runs when it is built with
-  `--coverage-line` and passes all of them without it. The cause, most likely
-  a race between the testbench and the design under the other evaluation
-  order, is not found, so `make coverage` runs that testbench without
-  coverage and its data is not in the report.
 - The proofs of `make formal` have a wall-clock limit of 600 s each (900 s for
   `iop_order`). Run beside the test step on a loaded machine, `mshr_unique`
   hit its limit and `iop_order` took 582 s against 86 s alone, so `.ci/run`
   now runs them after the test step. With one crossbar task per source the
   target took 1,750 s at a load average of 23 to 28 and 125 s in `.ci/run`
-  with six proofs at once.
+  with six proofs at once. The miss entry line proof, which hit its limit
+  there as a bounded run, is now an induction of about 50 CPU-seconds.
 
 - Design review, open rows (`doc/design_review.rst`): no directed case puts a
   B response between the two beats of a read forwarded from a writeback line;
@@ -298,9 +302,14 @@ Weaknesses found and not yet fixed:
   scrub rate is not kept at the minimum interval then (stated in the interface
   specification, no test); the bank monitor does not print the cycles in
   which the completion write queue holds T0.
-- The completion write bound of 25 cycles and the retirement bound are hand
-  counts, asserted in simulation but not proved. A fill can wait for a fill
-  buffer credit, so the retirement bound excludes that wait.
+- The completion write bound of 25 cycles is a hand count, asserted in
+  simulation but not proved, and the retirement bound is exceeded in a bounded
+  formal check (see the formal item above). A fill can wait for a fill buffer
+  credit, so the retirement bound excludes that wait.
+- The input queue's arrival order keeps one bit per pair of slots, which
+  matches the full age matrix only while a slot is taken under credit. A
+  request header whose source field names no source (a protocol violation)
+  also reads past the end of the slot occupancy vector in the input queue.
 - The eviction checker bounds the time from an eviction holding its bank's
   credit to the crossbar (21 cycles). No end-to-end bound from acceptance to
   grant is stated or asserted.
