@@ -114,8 +114,8 @@ Verilator compiles each of them once instead of inlining it at every call.
 | formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 55 minutes 12 seconds, with the steps sized for six cores and a layout holding two of the eight (lint 57 s, coverage 1,673 s with elab beside it, formal 125 s, mutants 1,455 s), 15,036 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
-| worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of an earlier landing | 0 | -1,736 ps (37,860 failing reg2reg endpoints, see below) | `make synth` |
-| cells and area of the full design, buffered, RTL of an earlier landing | none stated | 2,521,137 cells, 844 macros, 1,365,332 square micrometres | `make synth` |
+| worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
+| cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 
 Layout of a bank at 128 sets, unit by unit (`make pnr`, RTL of the previous
 landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`). The tag
@@ -190,38 +190,54 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 99):
 
 Targets and features not yet met:
 
-- Timing at 425 MHz is not closed, and the lookup pipeline has not been
-  restaged for it. `make synth` completed once, on the RTL of an earlier
-  landing. Timed at the slow corner at 2,353 ps with ideal clocks and no
-  placement, the worst negative slack is -1,736 ps.
+- Timing at 425 MHz is not closed, after two attempts in this
+  microarchitecture (the data path fixes of the first synthesis, and a
+  re-staging of the lookup that failed its tests and was not merged). The
+  last `make synth` ran on the RTL of commit 3bd4737, before the miss
+  entries, the input queue and the data array were split into sub-units with
+  the same logic. Timed at the slow corner at 2,353 ps with ideal clocks and
+  no placement, the worst negative slack is -1,345 ps (total -23,866,185 ps).
 
   | path group | worst slack (ps) | failing endpoints |
   |---|---|---|
-  | reg2reg | -1,736 | 37,860 |
-  | reg2ram | -943 | 2,176 |
-  | in2out | -392 | 8 |
-  | reg2out | -133 | 1 |
-  | in2reg, in2ram, ram2reg, ram2ram | 35 or more | 0 |
+  | reg2reg | -1,345 | 44,476 |
+  | reg2ram | -460 | 2,176 |
+  | in2out | 328 | 0 |
+  | reg2out | 559 | 0 |
+  | in2reg, in2ram, ram2reg, ram2ram | 169 or more | 0 |
 
-  The worst paths run in one cycle from the write queue read pointer of
-  `yl2_tagpipe` through the state bypass, the replacement choice and the
-  miss entry match of T2 into `t3_cam_mergeable` and the merge counters of
-  `yl2_mshr`, about 4,100 ps. The worst reg2ram path runs from `yl2_mshr`
-  through `yl2_snoop` and the input queue pick to the directory tag RAM
-  address. A synthesis of the RTL of the previous landing was started and
-  had not finished Yosys after three hours, so it has no figures.
-- `make synth` used to take about three hours (Yosys 2.5 hours, because slang
-  made one module per instance and each bank was mapped on its own, OpenROAD
-  buffering 36 minutes at an 11 GB peak, OpenSTA 10 minutes at 7.5 GB). It now
-  synthesizes one bank and the rest of the design in two Yosys runs side by
-  side, buffers each alone and times the joined netlist, in which the bank
-  netlist stands for all four banks (`syn/README.rst`). Banks 1 to 3 are
-  therefore timed with the two bank bits of bank 0 in the flush, scrub and
-  maintenance line addresses. A full run of the new flow has not finished yet,
-  so the figures above are still those of the earlier flow.
-  `make synth BANK_SETS=128` takes one bank alone. Nothing is placed, so the
-  buffer trees of high-fanout nets have zero wire length, and hold is not
-  checked at the fast corner.
+  The worst path runs in one cycle from the T3 request header of
+  `yl2_tagpipe` through the decode and the replacement choice, the miss entry
+  match of `yl2_mshr` and back through the decode into `t3_cam_adopt`, about
+  3,700 ps. The worst reg2ram path runs from the grant counters of
+  `yl2_tagpipe` through `yl2_mshr` and the input queue pick to the read
+  enable of the directory tag RAM.
+
+  | part (Yosys cells before buffering) | cells | area (square micrometres) |
+  |---|---|---|
+  | one bank at 512 sets (`yl2_bank`, macros included) | 388,636 | 307,331 |
+  | of it `yl2_mshr` | 61,201 | 7,530 |
+  | of it `yl2_data` | 49,567 | 6,500 and the macros |
+  | of it `yl2_tagpipe` with its sub-units | 20,026 | 3,040 |
+  | of it `yl2_mem` | 29,354 | 3,990 |
+  | the rest of the design, banks as black boxes (`yl2_top`) | 807,986 | 121,428 |
+  | of it each core port (`yl2_cport`, mostly its four grant data buffers of 11,963 cells) | about 18,700 | about 2,720 |
+  | whole design, buffered | 2,397,413 cells and 844 macros | 1,367,792 |
+
+- `make synth` synthesizes one bank and the rest of the design in two Yosys
+  runs side by side, buffers each alone and times the joined netlist, in
+  which the bank netlist stands for all four banks (`syn/README.rst`). Banks
+  1 to 3 are therefore timed with the two bank bits of bank 0 in the flush,
+  scrub and maintenance line addresses. The run above took 57 minutes in
+  Yosys (peak 0.95 GB), 22 minutes of buffering and 13 minutes of timing at
+  about 8 GB. The first buffering and the first timing were stopped by the
+  out-of-memory killer while other work shared the machine, and were run
+  again with `SYNTH_RETIME=1` and `SYNTH_RETIME=sta`. In the timing report
+  the units of the reg2out paths are not listed, because OpenSTA refuses the
+  property query on one of their points, so those lines give the error in
+  place of the units. `make synth BANK_SETS=128` takes one bank alone.
+  Nothing is placed, so the buffer trees of high-fanout nets have zero wire
+  length, and hold is not checked at the fast corner.
 - `make pnr`: two of the bank units are routed, with every net routed and no DRC
   violation, and both fail setup at the slow corner on paths from an input to
   an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to `rp_victim_way`,
