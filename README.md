@@ -126,12 +126,15 @@ as their sub-units:
 |---|---|---|---|---|---|---|---|
 | `yl2_repl` | 960 | 1,072 of 1,072 | 0 | -438.0 | 301.4 | 185.8 | 255.8 |
 | `yl2_snoop` | 11,082 | 11,428 of 11,428 | 0 | -44.7 | 20.3 | 352.8 | 20.4 |
+| `yl2_tagpipe_svc` | 5,093 | 6,064 of 6,064 | 0 | -300.5 | 61.3 | 239.9 | -8.0 |
 
 Not routed (cells after the synthesis step):
 
 - `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
-- `yl2_tagpipe_svc` (3,033), `yl2_tagpipe_dec` (8,796) and `yl2_data_sub`
-  (20,639, one layout for its four instances): not laid out.
+- `yl2_tagpipe_dec` (8,796): the first layout stopped at pin placement,
+  because its 2,478 ports did not fit around the core at 40% utilization. A
+  second one at 20% was started. `yl2_data_sub` (20,639, one layout for its
+  four instances): not laid out.
 - In `yl2_tagpipe_inq` (42,451 as one unit), `yl2_tagpipe_age` (8,864),
   `yl2_tagpipe_pay` (8,696) and `yl2_tagpipe_slot` (21,836): not laid out.
 - In `yl2_data`, `yl2_ram_sp` (1,018, the data array of a sub-bank),
@@ -238,18 +241,22 @@ Targets and features not yet met:
   place of the units. `make synth BANK_SETS=128` takes one bank alone.
   Nothing is placed, so the buffer trees of high-fanout nets have zero wire
   length, and hold is not checked at the fast corner.
-- `make pnr`: two of the bank units are routed, with every net routed and no DRC
-  violation, and both fail setup at the slow corner on paths from an input to
-  an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to `rp_victim_way`,
-  `yl2_snoop` -44.7 ps from `ms_fill_beat` to `sn_block_src`). The layouts of
+- `make pnr`: three of the bank units are routed, with every net routed and no
+  DRC violation, and all three fail setup at the slow corner on paths from an
+  input to an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to
+  `rp_victim_way`, `yl2_snoop` -44.7 ps from `ms_fill_beat` to
+  `sn_block_src`, `yl2_tagpipe_svc` -300.5 ps from `t3_svc_kind` to
+  `walk_progress_t3`). `yl2_tagpipe_svc` also fails hold at the fast corner by
+  up to 8.0 ps on paths from its registers to its outputs. The layouts of
   `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
   buffers on the data inputs of their macros could not all be placed, and were
   continued from placement with the port delays moved by a 300 ps clock
   tree insertion delay of the neighbouring units. The layout of `yl2_dir`
   reached detailed routing, where after 30 minutes the first iteration was 40%
   done with 1,319 violations and the router held 8.9 GB, and it was stopped
-  to free memory for a CI run. That of `yl2_mem` had not finished, and
-  `yl2_tagpipe_svc`, `yl2_tagpipe_dec` and `yl2_data_sub` were not laid out.
+  to free memory for a CI run. That of `yl2_mem` had not finished. The first
+  layout of `yl2_tagpipe_dec` stopped at pin placement (2,478 ports around a
+  core of 197 micrometres perimeter), and `yl2_data_sub` was not laid out.
   `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances only, and none
   of their sub-units (the largest has 21,836 cells) has been laid out. The
   logic of `yl2_tagpipe` outside its sub-units has no layout.
