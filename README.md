@@ -108,9 +108,9 @@ Verilator compiles each of them once instead of inlining it at every call.
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
-| line coverage of `rtl/` (macro models excluded) | 90% | 98.9% (3,228 of 3,264 lines), top-level list and unit testbenches | `make coverage` |
-| branch coverage of `rtl/` | 90% | 98.4% (1,483 of 1,507 branch arms), top-level list and unit testbenches | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 808 of 827 points and bins (97.7%), 48 more excluded as impossible (see Known issues) | `make coverage` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 99.2% (3,294 of 3,322 lines), top-level list and unit testbenches | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 819 of 822 points and bins (99.6%), 53 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 55 minutes 12 seconds, with the steps sized for six cores and a layout holding two of the eight (lint 57 s, coverage 1,673 s with elab beside it, formal 125 s, mutants 1,455 s), 15,036 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
@@ -176,7 +176,7 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 99):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 3 of 112):
 
 - `perf_stream`: the streaming target is missed, at 56.6% to 57.3% R busy
   per bank with writebacks 54.6% of reads. The dirty victims of this stream
@@ -190,6 +190,15 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 1 of 99):
   completion enters the write queue was not tried again, because neither kind
   of pass uses all 32 entries. The earlier attempt at it made `io_random`
   return torn and stale data and was withdrawn with its cause not found.
+- `cover_data_mixed_beat`: a beat with one correctable and one uncorrectable
+  word is returned poisoned and counted correctly, but the correctable word
+  is written back with its check bits inverted, the reserved poison pattern,
+  so it stays poisoned in the array instead of corrected (Errors in the
+  interface specification). A design fault, not yet fixed.
+- `cover_error_lost`: no error of bank 0 is lost although every R beat and B
+  of 24 misses with dirty victims returns an error. Whether the stimulus
+  never fills the waiting places or the bank drops an error without the lost
+  flag is not found.
 
 Targets and features not yet met:
 
@@ -260,22 +269,19 @@ Targets and features not yet met:
   `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances only, and none
   of their sub-units (the largest has 21,836 cells) has been laid out. The
   logic of `yl2_tagpipe` outside its sub-units has no layout.
-- Coverage: 19 of the 827 cover points and bins of `dv/cov` that are not
-  excluded were not hit in the `make coverage` run of `.ci/run` (the report
-  names each). They are SnoopDowngrade to two or more cores (three bins, which
-  the grant table does not call for, but which are not yet excluded), a
-  corrected and an uncorrectable data word in one cycle, a lost error, DECERR
-  on a memory read, the full and refused-push points of the W order queue of
-  `yl2_mem` and of a core's grant data buffer, a refused push into the I/O read
-  data queue, the replay after each ECC error kind and the lookup that then
-  continues (six points: `cover_ecc_replay` makes the error come back every
-  cycle, but the repeated lookup reads the corrected row), poisoned grants of
-  ReadUnique and Upgrade, and a poisoned snoop response. The lookup unit
-  testbench adds no data (see the weakness list). Bins that cannot occur are
-  excluded by name in `dv/cov/exclusions.txt` (48), each with its reason.
-  `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as a parameter,
-  because Verilator 5.052 drops the covergroup samples of all but one
-  instance of a module specialization.
+- Coverage: 3 of the 822 cover points and bins of `dv/cov` that are not
+  excluded were not hit in the `make coverage` run of `.ci/run`: a lost error
+  (`cover_error_lost` fails, see above), the full point of the W order queue
+  of `yl2_mem` (`cover_write_order_full` passes without filling it) and the
+  full point of a core's grant data buffer (`cover_grant_buffers_full` passes,
+  but did not fill one in that run). Bins that cannot occur are excluded by
+  name in `dv/cov/exclusions.txt`, each with its reason. One excluded bin was
+  hit in that run, a ReadShared that finds the line shared by all eight cores,
+  so the requester's own sharer bit was set. Its stated reason was wrong, and
+  the exclusion was removed after the run (52 remain). Which request hit it
+  was not traced. `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as
+  a parameter, because Verilator 5.052 drops the covergroup samples of all but
+  one instance of a module specialization.
 - Formal: every proof of `make formal` is complete, the I/O port's grant
   buffers included. The retirement bound of the miss entries is not proved,
   and a bounded check (abc bmc3, `dv/formal/trial/mshr_retire.sby`, not in CI)
