@@ -343,10 +343,10 @@ that computes them. Left matched, ``rls_any`` would be a free input of the
 partition of ``rls_grant`` and unrelated to the requests it is derived from,
 and that partition would differ. Each partition is proved by SAT induction of
 depth 5 and, when that takes longer than 120 s (the partition of
-``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails unless eqy proves every partition. It proved all 2,699
-partitions, one of them by abc pdr, in 1,981 s of wall time with two jobs
-beside ``make formal`` on the loaded machine, so it is not part of ``make
-formal``.
+``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails
+unless eqy proves every partition. On the miss entries split into their
+sub-units it proved all 5,616 partitions in 1,419 s of wall time with two
+jobs on a loaded machine, so it is not part of ``make formal``.
 
 Checkers in simulation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -477,9 +477,9 @@ Measured
 ~~~~~~~~
 
 The figures below come from the ``make coverage`` step of one ``.ci/run`` on a
-fresh clone: the whole top-level list in its four configurations (104 entries
-passed and ``perf_stream`` failed as a listed known issue) and the unit
-testbenches, of which the lookup testbench ran without coverage.
+fresh clone: the whole top-level list in its four configurations (109 entries
+passed, and ``perf_stream``, ``cover_data_mixed_beat`` and ``cover_error_lost``
+failed as listed known issues) and every unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -488,22 +488,26 @@ testbenches, of which the lookup testbench ran without coverage.
      - measured
      - target
    * - lines of ``rtl``
-     - 3,228 of 3,264, 98.9%
+     - 3,294 of 3,322, 99.2%
      - 90%
    * - branch arms of ``rtl``
-     - 1,483 of 1,507, 98.4%
+     - 1,530 of 1,549, 98.8%
      - 90%
    * - cover points and bins of ``dv/cov``
-     - 808 of 827, 97.7% (48 excluded)
+     - 819 of 822, 99.6% (53 excluded)
      - every point
    * - file under 90%
      - ``yl2_ram_sp`` lines 76.9% (10 of 13)
      - 90%
 
-The report names the 19 unhit points and bins. SnoopDowngrade to two or more
-cores, which an earlier build showed as hit, is unhit once the bank checkers
-take the bank number as a parameter, so those samples came from the
-covergroup fault.
+The report names the three unhit points: a lost error, and the full points of
+the W order queue of ``yl2_mem`` and of a core's grant data buffer. It also
+names one excluded bin that was hit (a ReadShared finding all eight sharer
+bits set), so that exclusion was wrong and is removed. SnoopDowngrade to two or
+more cores, which an earlier build showed as hit, is unhit once the bank
+checkers take the bank number as a parameter, so those samples came from the
+covergroup fault, and it is excluded because a SnoopDowngrade goes only to the
+owner.
 
 Exclusions
 ~~~~~~~~~~
@@ -692,6 +696,33 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - one read and one write of every burst type by every size, and by every
        length class, legal or not
      - I/O read data and responses through the reference model
+   * - ``cover_poison_grants``
+     - two sharers of a poisoned line store in the same cycle
+     - one Upgrade granted E with beat 1 poisoned, the other core's snoop
+       response poisoned, directory afterwards
+   * - ``cover_read_decerr``
+     - a memory read answered with DECERR
+     - poisoned grant and the error log
+   * - ``cover_ecc_replay_held``
+     - a recurring correctable error in one way under data array pressure,
+       and an uncorrectable error in a free way
+     - corrected and uncorrectable counts, directory, a replay that reads the
+       array again
+   * - ``cover_grant_buffers_full``
+     - a core holds ``core_gnt_ready`` low after initialization while grants
+       of every bank arrive
+     - every request served
+   * - ``cover_data_mixed_beat``
+     - one correctable and one uncorrectable word in one beat
+     - poisoned beat, both counters, the corrected word in the array (fails,
+       listed)
+   * - ``cover_write_order_full``
+     - the memory port closed while dirty victims keep arriving
+     - reads of lines in the writeback buffer granted, flush-all and memory
+       afterwards
+   * - ``cover_error_lost``
+     - R and B errors of 24 misses with dirty victims at once
+     - the lost flag of the error log (fails, listed)
 
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero
