@@ -261,7 +261,7 @@ module yl2_data_sub_sva (
     input logic s2_scrub,
     input logic s2_err,
     input logic s2_stale,
-    input logic s2_poison,
+    input logic [7:0] s2_word_poison,
     input logic s2_fix,
     input logic s2_corrected,
     input logic s2_uncorrectable,
@@ -271,7 +271,7 @@ module yl2_data_sub_sva (
     input logic ram_we,
     input logic [15:0] ram_addr,
     input logic [15:0] s2_row,
-    input logic write_poison,
+    input logic [7:0] write_poison,
     input logic evt_corr,
     input logic evt_uncorr,
     input logic err_push,
@@ -288,10 +288,10 @@ module yl2_data_sub_sva (
   a_scrub_silent :
   assert property (s1_valid && s1_scrub |-> !s1_lane && !s1_wb && !s1_fix);
 
-  // a scrub read with an error writes the beat back in the same cycle, poisoned when uncorrectable
+  // a scrub read with an error writes the beat back in the same cycle, its uncorrectable words poisoned
   a_scrub_write :
   assert property (s2_valid && s2_scrub && s2_err && !s2_stale |->
-                   ram_en && ram_we && ram_addr == s2_row && write_poison == s2_poison);
+                   ram_en && ram_we && ram_addr == s2_row && write_poison == s2_word_poison);
   a_scrub_clean :
   assert property (s2_valid && s2_scrub && !s2_err && seq_active && seq_kind == KIND_SCRUB |->
                    !(ram_en && ram_we && ram_addr == s2_row));
@@ -320,7 +320,7 @@ bind yl2_data_sub yl2_data_sub_sva u_yl2_data_sub_sva (
     .s2_scrub(s2_scrub),
     .s2_err(s2_err),
     .s2_stale(s2_stale),
-    .s2_poison(s2_poison),
+    .s2_word_poison(8'(s2_word_poison)),
     .s2_fix(s2_fix),
     .s2_corrected(s2_corrected),
     .s2_uncorrectable(s2_uncorrectable),
@@ -330,7 +330,7 @@ bind yl2_data_sub yl2_data_sub_sva u_yl2_data_sub_sva (
     .ram_we(ram_we),
     .ram_addr(16'(ram_addr)),
     .s2_row(16'(s2_row)),
-    .write_poison(write_poison),
+    .write_poison(8'(write_poison)),
     .evt_corr(evt_corr),
     .evt_uncorr(evt_uncorr),
     .err_push(err_push),

@@ -324,7 +324,7 @@ module yl2_data_sub #(
   reg [YL2_LINE_W-1:0] s2_line;
   reg [YL2_WB_W-1:0] s2_wb_idx;
   reg [YL2_DATA_W-1:0] s2_data;
-  reg s2_poison;
+  reg [YL2_WORDS_PER_BEAT-1:0] s2_word_poison;
   reg s2_err;
   reg s2_corrected;
   reg s2_uncorrectable;
@@ -543,29 +543,29 @@ module yl2_data_sub #(
   wire [YL2_DATA_W-1:0] a3_data;
   wire a3_poison;
   reg [YL2_DATA_W-1:0] write_data;
-  reg write_poison;
+  reg [YL2_WORDS_PER_BEAT-1:0] write_poison;
   always @(*) begin
     case (write_src)
       SRC_LB: begin
         write_data   = lb_data;
-        write_poison = lb_poison;
+        write_poison = {YL2_WORDS_PER_BEAT{lb_poison}};
       end
       SRC_STORE: begin
         write_data   = head_beat_data;
-        write_poison = head_beat_poison;
+        write_poison = {YL2_WORDS_PER_BEAT{head_beat_poison}};
       end
       SRC_MERGE: begin
         write_data   = merged_data;
-        write_poison = s2_poison || (merge_request && head_beat_poison);
+        write_poison = s2_word_poison | {YL2_WORDS_PER_BEAT{merge_request && head_beat_poison}};
       end
       default: begin
         write_data   = a3_data;
-        write_poison = a3_poison;
+        write_poison = {YL2_WORDS_PER_BEAT{a3_poison}};
       end
     endcase
   end
 
-  // encode, inverting the check bits of a poisoned beat
+  // encode, inverting the check bits of each poisoned word
   genvar word;
   generate
     for (word = 0; word < YL2_WORDS_PER_BEAT; word = word + 1) begin : gen_enc
@@ -578,7 +578,7 @@ module yl2_data_sub #(
           .code_out(code)
       );
       assign ram_wdata[word*YL2_WORD_CODE_W+:YL2_WORD_CODE_W] =
-          code ^ {{YL2_WORD_CHECK_W{write_poison}}, {YL2_WORD_W{1'b0}}};
+          code ^ {{YL2_WORD_CHECK_W{write_poison[word]}}, {YL2_WORD_W{1'b0}}};
     end
   endgenerate
 
@@ -655,7 +655,7 @@ module yl2_data_sub #(
       s2_alu <= 1'b0;
       s2_fix <= 1'b0;
       s2_scrub <= 1'b0;
-      s2_poison <= 1'b0;
+      s2_word_poison <= {YL2_WORDS_PER_BEAT{1'b0}};
       s2_err <= 1'b0;
       s2_corrected <= 1'b0;
       s2_uncorrectable <= 1'b0;
@@ -674,7 +674,7 @@ module yl2_data_sub #(
       s2_alu <= s1_alu;
       s2_fix <= s1_fix;
       s2_scrub <= s1_scrub;
-      s2_poison <= s1_valid && beat_poison;
+      s2_word_poison <= (word_poison | word_double) & {YL2_WORDS_PER_BEAT{s1_valid}};
       s2_err <= s1_valid && beat_err;
       s2_corrected <= s1_valid && beat_corrected;
       s2_uncorrectable <= s1_valid && beat_uncorrectable;
@@ -697,6 +697,8 @@ module yl2_data_sub #(
       s2_syndrome <= beat_syndrome;
     end
   end
+
+  wire s2_poison = |s2_word_poison;
 
   assign wb_valid = s2_valid && s2_wb;
   assign wb_idx = s2_wb_idx;

@@ -165,11 +165,11 @@ module tb_data;
     return check;
   endfunction
 
-  function automatic logic [CODE_W-1:0] encode_beat(logic [255:0] data, bit poison);
+  function automatic logic [CODE_W-1:0] encode_beat(logic [255:0] data, logic [7:0] poison);
     logic [CODE_W-1:0] row;
     for (int w = 0; w < 8; w++) begin
       row[w*39+:32]   = data[w*32+:32];
-      row[w*39+32+:7] = check_of(data[w*32+:32]) ^ {7{poison}};
+      row[w*39+32+:7] = check_of(data[w*32+:32]) ^ {7{poison[w]}};
     end
     return row;
   endfunction
@@ -210,7 +210,9 @@ module tb_data;
   // ---------------------------------------------------------------------------
   // golden array and expectations
 
+  // a beat is poisoned when any of its words is
   logic [255:0] gold_data[BEATS];
+  logic [7:0] gold_words[BEATS];
   bit gold_poison[BEATS];
 
   typedef struct {
@@ -256,23 +258,30 @@ module tb_data;
     end
   endtask
 
+  // Words with two flipped bits against the model keep their raw data and become
+  // poisoned, words with one are corrected and the rest of the beat is untouched.
   function automatic void model_read(int key, output logic [255:0] data, output bit poison);
     if (injected.exists(key) && !injected[key].touched) begin
+      logic [CODE_W-1:0] clean = encode_beat(gold_data[key], gold_words[key]);
       injected[key].read_seen = 1;
       injected[key].touched   = 1;
-      if (injected[key].double_err) begin
-        for (int w = 0; w < 8; w++) gold_data[key][w*32+:32] = injected[key].raw[w*39+:32];
-        gold_poison[key] = 1;
+      for (int w = 0; w < 8; w++) begin
+        if ($countones(injected[key].raw[w*39+:39] ^ clean[w*39+:39]) == 2) begin
+          gold_data[key][w*32+:32] = injected[key].raw[w*39+:32];
+          gold_words[key][w] = 1;
+        end
       end
+      gold_poison[key] = |gold_words[key];
     end
     data   = gold_data[key];
     poison = gold_poison[key];
   endfunction
 
-  function automatic void model_write(int key, logic [255:0] data, bit poison);
+  function automatic void model_write(int key, logic [255:0] data, logic [7:0] poison);
     if (injected.exists(key)) injected[key].touched = 1;
     gold_data[key]   = data;
-    gold_poison[key] = poison;
+    gold_words[key]  = poison;
+    gold_poison[key] = |poison;
   endfunction
 
   function automatic logic [255:0] amo_reference(logic [255:0] old, logic [255:0] operand, int op,
@@ -612,13 +621,13 @@ module tb_data;
           logic [ 31:0] mask = tp_dreq_mask_t4[b*32+:32];
           logic [255:0] data = tp_dreq_data_t4[b*256+:256];
           if (mask == '1) begin
-            model_write(key0 + b, data, tp_dreq_poison_t4[b]);
+            model_write(key0 + b, data, {8{tp_dreq_poison_t4[b]}});
           end else if (mask != '0) begin
             logic [255:0] old;
             bit old_poison;
             model_read(key0 + b, old, old_poison);
             for (int i = 0; i < 32; i++) if (mask[i]) old[i*8+:8] = data[i*8+:8];
-            model_write(key0 + b, old, old_poison | tp_dreq_poison_t4[b]);
+            model_write(key0 + b, old, gold_words[key0+b] | {8{tp_dreq_poison_t4[b]}});
           end
         end
       end
@@ -638,7 +647,7 @@ module tb_data;
                       int'(tp_dreq_amo_op_t4),
                       tp_dreq_amo_size_t4,
                       int'(tp_dreq_amo_offset_t4)
-                      ), tp_dreq_poison_t4[ab]);
+                      ), {8{tp_dreq_poison_t4[ab]}});
         end
       end
     endcase
@@ -655,7 +664,7 @@ module tb_data;
 
   task automatic apply_line_beat(bit write, bit forward, int set, int way, bit beat,
                                  logic [255:0] data, bit poison, longint hdr);
-    if (write) model_write(key_of(set, way, int'(beat)), data, poison);
+    if (write) model_write(key_of(set, way, int'(beat)), data, {8{poison}});
     if (forward) begin
       line_t line;
       if (exp_gnt.exists(hdr)) line = exp_gnt[hdr];
@@ -951,7 +960,7 @@ module tb_data;
       logic [CODE_W-1:0] expected;
       logic [CODE_W-1:0] actual = backdoor_read(key);
       if (injected.exists(key) && !injected[key].touched) expected = injected[key].raw;
-      else expected = encode_beat(gold_data[key], gold_poison[key]);
+      else expected = encode_beat(gold_data[key], gold_words[key]);
       if (actual !== expected) begin
         mismatches++;
         if (mismatches <= 5)
@@ -1230,6 +1239,52 @@ module tb_data;
     end
     drain();
     check_array();
+
+    // a corrected and an uncorrectable word in one beat, under every kind of read
+    for (int variant = 0; variant < 24; variant++) begin
+      int set = 28 + variant % 4;
+      int way = variant % 16;
+      int beat = variant / 2 % 2;
+      int key = key_of(set, way, beat);
+      int single_word = variant % 8;
+      int double_word = (variant + 1 + variant / 8) % 8;
+      logic [CODE_W-1:0] raw;
+      inject_t record;
+      if (gold_poison[key] || injected.exists(key)) continue;
+      raw = backdoor_read(key);
+      raw[single_word*39+variant%39] = ~raw[single_word*39+variant%39];
+      raw[double_word*39+4] = ~raw[double_word*39+4];
+      raw[double_word*39+35] = ~raw[double_word*39+35];
+      record = '{
+          double_err: 1,
+          syndrome: code_column(4) ^ code_column(35),
+          raw: raw,
+          touched: 0,
+          read_seen: 0,
+          reported: 0
+      };
+      backdoor_write(key, raw);
+      injected[key] = record;
+      inject_keys.push_back(key);
+      case (variant % 6)
+        0: issue(0, set, way);
+        1: issue(1, set, way);
+        2: issue(2, set, way, beat ? {32'h00ff_0f00, 32'h0} : {32'h0, 32'h00ff_0f00});
+        3: issue(4, set, way);
+        4: begin
+          directed_ms = 1;
+          directed_ms_set = set;
+          directed_ms_way = way;
+          step();
+        end
+        default: begin
+          if (AMO_EN != 0) issue(3, set, way, '0, 2'b00, 1, 1, beat * 32 + 16);
+          else issue(0, set, way);
+        end
+      endcase
+      drain();
+      check_array();
+    end
   endtask
 
   // patrol scrub of injected beats, alone and between random traffic
@@ -1499,7 +1554,8 @@ module tb_data;
     for (int key = 0; key < BEATS; key++) begin
       gold_data[key]   = random_beat();
       gold_poison[key] = $urandom_range(49) == 0;
-      backdoor_write(key, encode_beat(gold_data[key], gold_poison[key]));
+      gold_words[key] = {8{gold_poison[key]}};
+      backdoor_write(key, encode_beat(gold_data[key], gold_words[key]));
     end
     repeat (5) @(negedge clk);
     rst_n   = 1;
