@@ -1554,7 +1554,7 @@ module tb_data;
     for (int key = 0; key < BEATS; key++) begin
       gold_data[key]   = random_beat();
       gold_poison[key] = $urandom_range(49) == 0;
-      gold_words[key] = {8{gold_poison[key]}};
+      gold_words[key]  = {8{gold_poison[key]}};
       backdoor_write(key, encode_beat(gold_data[key], gold_words[key]));
     end
     repeat (5) @(negedge clk);
