@@ -311,10 +311,23 @@ for id in "${selected[@]}"; do
         echo "$id survived, proved equivalent"
       elif echo "$open_rows" | grep -qx "$id"; then
         echo "$id $result, listed as an open survivor"
-      elif ! echo "$waived" | grep -qx "$id"; then
+      elif echo "$waived" | grep -qx "$id"; then
+        echo "$id $result, waived"
+      else
         failed=1
       fi
       ;;
   esac
 done
+
+# counts over the rows of this run
+awk -F'\t' -v proved=" $(echo $proved) " -v waived=" $(echo $waived) " '
+  { rows++; result[$3]++ }
+  $3 == "survived" && index(proved, " " $1 " ") { equivalent++ }
+  $3 != "killed" && index(waived, " " $1 " ") { excused++ }
+  END {
+    printf "mutant counts: %d rows, %d killed, %d survived (%d proved equivalent, %d waived), %d build-error, %d line-gone, %d other\n",
+      rows, result["killed"], result["survived"], equivalent, excused, result["build-error"], result["line-gone"],
+      rows - result["killed"] - result["survived"] - result["build-error"] - result["line-gone"]
+  }' "$out/results.tsv"
 exit $failed
