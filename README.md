@@ -112,7 +112,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 819 of 822 points and bins (99.6%), 53 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 55 minutes 12 seconds, with the steps sized for six cores and a layout holding two of the eight (lint 57 s, coverage 1,673 s with elab beside it, formal 125 s, mutants 1,455 s), 15,036 CPU-seconds in all | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 40 minutes 2 seconds at commit bd1c00a, with a layout holding two of the eight cores (lint 45 s, coverage 1,344 s, formal 118 s, mutants 748 s with elab beside it), 11,857 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
@@ -306,14 +306,14 @@ Targets and features not yet met:
   in `dv/mutants/equivalent.txt` and run by hand, not in CI, and no survivor
   is open. The two waived rows m10 and m21 have miters
   (`dv/mutants/eqy/m10.miter`, `m21.miter`) that have not completed a proof.
-- `.ci/run` is too slow for two cores. Its steps took 15,036 CPU-seconds on
-  eight cores (mutants 6,886, coverage 6,952, formal 695, elab 392, lint 111),
-  which is at least 125 minutes on two cores, over the 120-minute limit. The
-  suite of the previous version, run pinned to two cores, took 6,079 s and
-  failed because `make elab` (9.1 GB peak) was stopped by the out-of-memory
-  killer while other work shared the machine. The mutant rows of the fabric
-  testbench each build all three of its benches, and the 30 eight-core
-  minutes target is also missed.
+- `.ci/run` is close to the limit on two cores. Its steps took 11,857
+  CPU-seconds in the fresh-clone run at commit bd1c00a (coverage 7,079,
+  mutants 3,687, formal 636, elab 369, lint 87), so about 99 minutes on two
+  cores before any wait, within the 120-minute limit but not by much. It has
+  not been run on two cores. The mutant step fell from 6,886 CPU-seconds once
+  each row built only its own bench with the flags of `make coverage`. The
+  four top-level coverage builds (about 3,100 CPU-seconds) are most of what
+  is left. On eight cores the 30-minute target is missed (40 minutes).
 
 Weaknesses found and not yet fixed:
 
