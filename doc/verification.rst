@@ -714,8 +714,8 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - every request served
    * - ``cover_data_mixed_beat``
      - one correctable and one uncorrectable word in one beat
-     - poisoned beat, both counters, the corrected word in the array (fails,
-       listed)
+     - poisoned beat, both counters, the corrected word in the array (failed
+       until the data sub-bank wrote the poison pattern per word)
    * - ``cover_write_order_full``
      - the memory port closed while dirty victims keep arriving
      - reads of lines in the writeback buffer granted, flush-all and memory

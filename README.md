@@ -176,7 +176,7 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, 3 of 112):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 2 of 112):
 
 - `perf_stream`: the streaming target is missed, at 56.6% to 57.3% R busy
   per bank with writebacks 54.6% of reads. The dirty victims of this stream
@@ -190,15 +190,11 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 3 of 112):
   completion enters the write queue was not tried again, because neither kind
   of pass uses all 32 entries. The earlier attempt at it made `io_random`
   return torn and stale data and was withdrawn with its cause not found.
-- `cover_data_mixed_beat`: a beat with one correctable and one uncorrectable
-  word is returned poisoned and counted correctly, but the correctable word
-  is written back with its check bits inverted, the reserved poison pattern,
-  so it stays poisoned in the array instead of corrected (Errors in the
-  interface specification). A design fault, not yet fixed.
 - `cover_error_lost`: no error of bank 0 is lost although every R beat and B
-  of 24 misses with dirty victims returns an error. Whether the stimulus
-  never fills the waiting places or the bank drops an error without the lost
-  flag is not found.
+  of 24 misses with dirty victims returns an error. By a reading of the bank,
+  its memory error hold empties in every cycle in which no fatal tag or state
+  error and no data error waits, so memory errors alone cannot lose an error,
+  and the test does not reach the case. The test is kept as it is.
 
 Targets and features not yet met:
 
