@@ -477,9 +477,9 @@ Measured
 ~~~~~~~~
 
 The figures below come from the ``make coverage`` step of one ``.ci/run`` on a
-fresh clone: the whole top-level list in its four configurations (109 entries
-passed, and ``perf_stream``, ``cover_data_mixed_beat`` and ``cover_error_lost``
-failed as listed known issues) and every unit testbench.
+fresh clone: the whole top-level list in its four configurations (110 entries
+passed, and ``perf_stream`` and ``cover_error_lost`` failed as listed known
+issues) and every unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -494,7 +494,7 @@ failed as listed known issues) and every unit testbench.
      - 1,530 of 1,549, 98.8%
      - 90%
    * - cover points and bins of ``dv/cov``
-     - 819 of 822, 99.6% (53 excluded)
+     - 820 of 823, 99.6% (52 excluded)
      - every point
    * - file under 90%
      - ``yl2_ram_sp`` lines 76.9% (10 of 13)
@@ -502,8 +502,9 @@ failed as listed known issues) and every unit testbench.
 
 The report names the three unhit points: a lost error, and the full points of
 the W order queue of ``yl2_mem`` and of a core's grant data buffer. It also
-names one excluded bin that was hit (a ReadShared finding all eight sharer
-bits set), so that exclusion was wrong and is removed. SnoopDowngrade to two or
+named, in the run before, one excluded bin that was hit (a ReadShared
+finding all eight sharer bits set), so that exclusion was wrong and is
+removed. SnoopDowngrade to two or
 more cores, which an earlier build showed as hit, is unhit once the bank
 checkers take the bank number as a parameter, so those samples came from the
 covergroup fault, and it is excluded because a SnoopDowngrade goes only to the

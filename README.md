@@ -110,9 +110,9 @@ Verilator compiles each of them once instead of inlining it at every call.
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.2% (3,294 of 3,322 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 819 of 822 points and bins (99.6%), 53 more excluded as impossible (see Known issues) | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 820 of 823 points and bins (99.6%), 52 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 40 minutes 2 seconds at commit bd1c00a, with a layout holding two of the eight cores (lint 45 s, coverage 1,344 s, formal 118 s, mutants 748 s with elab beside it), 11,857 CPU-seconds in all | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 28 minutes 45 seconds, with a layout holding two of the eight cores (lint 48 s, coverage 928 s, formal 78 s, mutants 566 s with elab beside it), 10,297 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
@@ -265,17 +265,17 @@ Targets and features not yet met:
   `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances only, and none
   of their sub-units (the largest has 21,836 cells) has been laid out. The
   logic of `yl2_tagpipe` outside its sub-units has no layout.
-- Coverage: 3 of the 822 cover points and bins of `dv/cov` that are not
+- Coverage: 3 of the 823 cover points and bins of `dv/cov` that are not
   excluded were not hit in the `make coverage` run of `.ci/run`: a lost error
   (`cover_error_lost` fails, see above), the full point of the W order queue
   of `yl2_mem` (`cover_write_order_full` passes without filling it) and the
   full point of a core's grant data buffer (`cover_grant_buffers_full` passes,
   but did not fill one in that run). Bins that cannot occur are excluded by
   name in `dv/cov/exclusions.txt`, each with its reason. One excluded bin was
-  hit in that run, a ReadShared that finds the line shared by all eight cores,
-  so the requester's own sharer bit was set. Its stated reason was wrong, and
-  the exclusion was removed after the run (52 remain). Which request hit it
-  was not traced. `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as
+  hit in an earlier run, a ReadShared that finds the line shared by all eight
+  cores, so the requester's own sharer bit was set. Its stated reason was
+  wrong, and the exclusion was removed (52 remain). Which request hit it was
+  not traced. `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as
   a parameter, because Verilator 5.052 drops the covergroup samples of all but
   one instance of a module specialization.
 - Formal: every proof of `make formal` is complete, the I/O port's grant
@@ -302,14 +302,14 @@ Targets and features not yet met:
   in `dv/mutants/equivalent.txt` and run by hand, not in CI, and no survivor
   is open. The two waived rows m10 and m21 have miters
   (`dv/mutants/eqy/m10.miter`, `m21.miter`) that have not completed a proof.
-- `.ci/run` is close to the limit on two cores. Its steps took 11,857
-  CPU-seconds in the fresh-clone run at commit bd1c00a (coverage 7,079,
-  mutants 3,687, formal 636, elab 369, lint 87), so about 99 minutes on two
-  cores before any wait, within the 120-minute limit but not by much. It has
-  not been run on two cores. The mutant step fell from 6,886 CPU-seconds once
-  each row built only its own bench with the flags of `make coverage`. The
-  four top-level coverage builds (about 3,100 CPU-seconds) are most of what
-  is left. On eight cores the 30-minute target is missed (40 minutes).
+- `.ci/run` is close to the limit on two cores. Its steps took 10,297
+  CPU-seconds in the last fresh-clone run (coverage 5,995, mutants 3,307,
+  formal 534, elab 364, lint 97) and 11,857 in the one before it on a more
+  loaded machine, so 86 to 99 minutes on two cores before any wait, within
+  the 120-minute limit but not by much. It has not been run on two cores. The
+  mutant step fell from 6,886 CPU-seconds once each row built only its own
+  bench with the flags of `make coverage`. The four top-level coverage builds
+  (about 3,100 CPU-seconds) are most of what is left.
 
 Weaknesses found and not yet fixed:
 
