@@ -111,7 +111,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.2% (3,294 of 3,322 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 820 of 823 points and bins (99.6%), 52 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 1,310 s with two at once on a loaded machine (860 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
+| formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 78 s with eight at once in `.ci/run` (534 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 28 minutes 45 seconds, with a layout holding two of the eight cores (lint 48 s, coverage 928 s, formal 78 s, mutants 566 s with elab beside it), 10,297 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
