@@ -127,14 +127,12 @@ as their sub-units:
 | `yl2_repl` | 960 | 1,072 of 1,072 | 0 | -438.0 | 301.4 | 185.8 | 255.8 |
 | `yl2_snoop` | 11,082 | 11,428 of 11,428 | 0 | -44.7 | 20.3 | 352.8 | 20.4 |
 | `yl2_tagpipe_svc` | 5,093 | 6,064 of 6,064 | 0 | -300.5 | 61.3 | 239.9 | -8.0 |
+| `yl2_tagpipe_dec` (at 20% utilization) | 12,019 | 13,267 of 13,267 | 0 | -1,457.1 | 221.9 | -308.6 | 218.5 |
 
 Not routed (cells after the synthesis step):
 
 - `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
-- `yl2_tagpipe_dec` (8,796): the first layout stopped at pin placement,
-  because its 2,478 ports did not fit around the core at 40% utilization. A
-  second one at 20% was started. `yl2_data_sub` (20,639, one layout for its
-  four instances): not laid out.
+- `yl2_data_sub` (20,639, one layout for its four instances): not laid out.
 - In `yl2_tagpipe_inq` (42,451 as one unit), `yl2_tagpipe_age` (8,864),
   `yl2_tagpipe_pay` (8,696) and `yl2_tagpipe_slot` (21,836): not laid out.
 - In `yl2_data`, `yl2_ram_sp` (1,018, the data array of a sub-bank),
@@ -246,12 +244,15 @@ Targets and features not yet met:
   place of the units. `make synth BANK_SETS=128` takes one bank alone.
   Nothing is placed, so the buffer trees of high-fanout nets have zero wire
   length, and hold is not checked at the fast corner.
-- `make pnr`: three of the bank units are routed, with every net routed and no
-  DRC violation, and all three fail setup at the slow corner on paths from an
+- `make pnr`: four of the bank units are routed, with every net routed and no
+  DRC violation, and all four fail setup at the slow corner on paths from an
   input to an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to
   `rp_victim_way`, `yl2_snoop` -44.7 ps from `ms_fill_beat` to
   `sn_block_src`, `yl2_tagpipe_svc` -300.5 ps from `t3_svc_kind` to
-  `walk_progress_t3`). `yl2_tagpipe_svc` also fails hold at the fast corner by
+  `walk_progress_t3`, `yl2_tagpipe_dec` -1,457.1 ps from `t3_hdr` to
+  `row_state_data_t3`, which also fails setup at the fast corner by
+  308.6 ps). The decode is combinational, so its whole logic depth sits in
+  the 706 ps that the boundary budget leaves an input-to-output path. `yl2_tagpipe_svc` also fails hold at the fast corner by
   up to 8.0 ps on paths from its registers to its outputs. The layouts of
   `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
   buffers on the data inputs of their macros could not all be placed, and were
@@ -261,7 +262,8 @@ Targets and features not yet met:
   done with 1,319 violations and the router held 8.9 GB, and it was stopped
   to free memory for a CI run. That of `yl2_mem` had not finished. The first
   layout of `yl2_tagpipe_dec` stopped at pin placement (2,478 ports around a
-  core of 197 micrometres perimeter), and `yl2_data_sub` was not laid out.
+  core of 197 micrometres perimeter) and the second, at 20% utilization, was
+  routed. `yl2_data_sub` was not laid out.
   `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances only, and none
   of their sub-units (the largest has 21,836 cells) has been laid out. The
   logic of `yl2_tagpipe` outside its sub-units has no layout.
