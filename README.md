@@ -117,8 +117,10 @@ Verilator compiles each of them once instead of inlining it at every call.
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 
-Layout of a bank at 128 sets, unit by unit (`make pnr`, RTL of the previous
-landing, 2,353 ps with 235 ps of setup uncertainty, `syn/README.rst`). The tag
+Layout of a bank at 128 sets, unit by unit (`make pnr`, 2,353 ps with 235 ps
+of setup uncertainty, `syn/README.rst`). `yl2_repl` and `yl2_snoop` were laid
+out on the RTL of an earlier landing, `yl2_tagpipe_svc` and `yl2_tagpipe_dec`
+on RTL whose files are unchanged in this one. The tag
 pipeline, its input queue, the data array and the miss entries are laid out
 as their sub-units:
 
