@@ -254,8 +254,9 @@ Targets and features not yet met:
   `walk_progress_t3`, `yl2_tagpipe_dec` -1,457.1 ps from `t3_hdr` to
   `row_state_data_t3`, which also fails setup at the fast corner by
   308.6 ps). The decode is combinational, so its whole logic depth sits in
-  the 706 ps that the boundary budget leaves an input-to-output path. `yl2_tagpipe_svc` also fails hold at the fast corner by
-  up to 8.0 ps on paths from its registers to its outputs. The layouts of
+  the 706 ps that the boundary budget leaves an input-to-output path.
+  `yl2_tagpipe_svc` also fails hold at the fast corner by up to 8.0 ps on
+  paths from its registers to its outputs. The layouts of
   `yl2_dir` and `yl2_mem` stopped in clock tree synthesis, where the hold
   buffers on the data inputs of their macros could not all be placed, and were
   continued from placement with the port delays moved by a 300 ps clock
