@@ -14,4 +14,5 @@ opt -full
 
 [files]
 yl2_mshr_unique_formal.sv
+yl2_mshr_formal_inst.svh
 rtl ../../rtl

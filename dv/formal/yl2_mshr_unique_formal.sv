@@ -42,27 +42,11 @@ module yl2_mshr_unique_formal (
     input [5:0] pair_second
 );
 
-  localparam N = 33;
   localparam [1:0] KIND_ALLOC = 2'd0;
-  localparam [1:0] KIND_MAINT = 2'd3;
-
-  reg first_cycle = 1'b1;
-  always @(posedge clk) first_cycle <= 1'b0;
-  always @(*) begin
-    if (first_cycle) assume (!rst_n);
-    else assume (rst_n);
-  end
 
   // lines are drawn from 64 values, enough to fill every entry
   wire [41:0] tp_cam_line_t2 = {36'd0, cam_line_t2};
   wire [41:0] tp_alloc_victim_line_t3 = {36'd0, victim_line_t3};
-
-  wire ms_cam_hit_t2;
-  wire [5:0] ms_free_count;
-  wire ms_maint_free;
-  wire [5:0] ms_alloc_idx;
-  wire ms_retire_valid;
-  wire [5:0] ms_retire_idx;
 
   // the lookup moves from T2 to T3 with its line and its cam result
   reg [41:0] line_t3_q;
@@ -71,7 +55,10 @@ module yl2_mshr_unique_formal (
   reg [41:0] alloc_line_t4_q;
   reg alloc_victim_t4_q;
   reg [41:0] alloc_vline_t4_q;
-  wire tp_alloc_valid_t3 = tp_alloc_go_t3;
+  wire [41:0] alloc_line_t3 = line_t3_q;
+  wire fill_beat = mm_fill_beat;
+
+  `include "yl2_mshr_formal_inst.svh"
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,9 +98,9 @@ module yl2_mshr_unique_formal (
   assign pair_idx[1] = pair_second;
 
   // Tag pipeline decisions at the unit boundary: a lookup allocates only after its cam lookup
-  // missed, only when the lookup ahead did not allocate its line or victim, only into a free
-  // entry, and it evicts only a line that no entry holds. The proof is for a chosen pair of
-  // entries, so the last assumption is needed for that pair only.
+  // missed and only when the lookup ahead did not allocate its line or victim, and it evicts only
+  // a line that no entry holds. The proof is for a chosen pair of entries, so the last
+  // assumption is needed for that pair only.
   wire victim_held = (held_q[0] && held_line_q[0] == tp_alloc_victim_line_t3) ||
       (vheld_q[0] && held_vline_q[0] == tp_alloc_victim_line_t3) ||
       (held_q[1] && held_line_q[1] == tp_alloc_victim_line_t3) ||
@@ -123,9 +110,6 @@ module yl2_mshr_unique_formal (
       assume (!hit_t3_q);
       assume (!(alloc_t4_q && alloc_line_t4_q == line_t3_q));
       assume (!(alloc_t4_q && alloc_victim_t4_q && alloc_vline_t4_q == line_t3_q));
-      if (tp_alloc_kind_t3 == KIND_MAINT) assume (ms_maint_free);
-      else assume (ms_free_count != 6'd0);
-
       if (tp_alloc_kind_t3 == KIND_ALLOC && tp_alloc_victim_t3) begin
         assume (tp_alloc_victim_line_t3 != line_t3_q);
         assume (!victim_held);
@@ -136,110 +120,6 @@ module yl2_mshr_unique_formal (
   end
 
   // completions, snoop results, fills and every ready are free
-
-  yl2_mshr #(
-      .SETS(32)
-  ) u_mshr (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .tp_cam_line_t2         (tp_cam_line_t2),
-      .tp_cam_set_t2          (5'd0),
-      .ms_cam_hit_t2          (ms_cam_hit_t2),
-      .ms_cam_idx_t2          (),
-      .ms_cam_victim_t2       (),
-      .ms_cam_mergeable_t2    (),
-      .ms_cam_adopt_t2        (),
-      .ms_set_ways_t2         (),
-      .ms_free_count          (ms_free_count),
-      .ms_maint_free          (ms_maint_free),
-      .tp_alloc_valid_t3      (tp_alloc_valid_t3),
-      .tp_alloc_kind_t3       (tp_alloc_kind_t3),
-      .tp_alloc_line_t3       (line_t3_q),
-      .tp_alloc_set_t3        (5'd0),
-      .tp_alloc_way_t3        (tp_alloc_way_t3),
-      .tp_alloc_src_t3        (tp_alloc_src_t3),
-      .tp_alloc_opcode_t3     (tp_alloc_opcode_t3),
-      .tp_alloc_gnt_state_t3  (tp_alloc_gnt_state_t3),
-      .tp_alloc_gnt_data_t3   (tp_alloc_gnt_data_t3),
-      .tp_alloc_gnt_t3        (tp_alloc_gnt_t3),
-      .tp_alloc_credit_t3     (tp_alloc_credit_t3),
-      .tp_alloc_dir_t3        (tp_alloc_dir_t3),
-      .tp_alloc_snp_targets_t3(tp_alloc_snp_targets_t3),
-      .tp_alloc_snp_opcode_t3 (1'b0),
-      .tp_alloc_victim_t3     (tp_alloc_victim_t3),
-      .tp_alloc_victim_line_t3(tp_alloc_victim_line_t3),
-      .tp_alloc_victim_dir_t3 (tp_alloc_victim_dir_t3),
-      .tp_alloc_wb_t3         (tp_alloc_wb_t3),
-      .tp_alloc_wb_idx_t3     (4'd0),
-      .ms_alloc_idx           (ms_alloc_idx),
-      .tp_merge_valid_t3      (1'b0),
-      .tp_merge_idx_t3        (6'd0),
-      .tp_merge_adopt_t3      (1'b0),
-      .ms_retire_valid        (ms_retire_valid),
-      .ms_retire_idx          (ms_retire_idx),
-      .ms_retire_set          (),
-      .ms_cmp_valid           (),
-      .tp_cmp_ready           (tp_cmp_ready),
-      .ms_cmp_idx             (),
-      .ms_cmp_set             (),
-      .ms_cmp_way             (),
-      .ms_cmp_tag_we          (),
-      .ms_cmp_tag_valid       (),
-      .ms_cmp_line            (),
-      .ms_cmp_dir             (),
-      .tp_cmp_done_valid      (tp_cmp_done_go),
-      .tp_cmp_done_idx        (tp_cmp_done_idx),
-      .tp_gntd_avail          (tp_gntd_avail),
-      .tp_gntn_avail          (9'h1ff),
-      .ms_gntd_take           (),
-      .ms_gntd_dest           (),
-      .ms_gntn_valid          (),
-      .tp_gntn_ready          (tp_gntn_ready),
-      .ms_gntn_hdr            (),
-      .ms_rd_valid            (),
-      .mm_rd_ready            (mm_rd_ready),
-      .ms_rd_id               (),
-      .ms_rd_line             (),
-      .mm_fill_valid          (mm_fill_valid),
-      .mm_fill_id             (mm_fill_id),
-      .mm_fill_beat           (mm_fill_beat),
-      .mm_fill_data           (256'd0),
-      .mm_fill_poison         (1'b0),
-      .ms_wb_release_valid    (),
-      .ms_wb_release_idx      (),
-      .ms_fill_valid          (),
-      .ms_fill_set            (),
-      .ms_fill_way            (),
-      .ms_fill_beat           (),
-      .ms_fill_data           (),
-      .ms_fill_poison         (),
-      .ms_fill_write          (),
-      .ms_fill_forward        (),
-      .ms_fill_gnt_hdr        (),
-      .ms_dreq_valid          (),
-      .dt_ms_ready            (dt_ms_ready),
-      .ms_dreq_set            (),
-      .ms_dreq_way            (),
-      .ms_dreq_gnt_hdr        (),
-      .ms_snp_valid           (),
-      .sn_snp_ready           (sn_snp_ready),
-      .ms_snp_idx             (),
-      .ms_snp_line            (),
-      .ms_snp_targets         (),
-      .ms_snp_opcode          (),
-      .ms_snp_data            (),
-      .ms_snp_to_wb           (),
-      .ms_snp_wb_idx          (),
-      .ms_snp_set             (),
-      .ms_snp_way             (),
-      .ms_snp_forward         (),
-      .ms_snp_gnt_hdr         (),
-      .sn_done_valid          (sn_done_go),
-      .sn_done_idx            (sn_done_idx),
-      .sn_done_kept           (sn_done_kept),
-      .sn_done_data           (sn_done_data),
-      .bk_mshr_busy           ()
-  );
 
   // port-level record of the pair
   integer p;
