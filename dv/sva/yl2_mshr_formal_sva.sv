@@ -31,7 +31,27 @@ module yl2_mshr_formal_sva (
     input logic [3:0] ms_gntd_dest,
     input logic dt_ms_ready,
     input logic tp_gntn_ready,
-    input logic tp_cmp_ready
+    input logic tp_cmp_ready,
+    input logic [32:0] want_cmp,
+    input logic [32:0] want_take,
+    input logic [32:0] want_dreq,
+    input logic [32:0] want_gntn,
+    input logic [32:0] want_rls,
+    input logic [32:0] want_retire,
+    input logic cmp_load,
+    input logic take_fire,
+    input logic dreq_load,
+    input logic gntn_load,
+    input logic [32:0] cmp_grant,
+    input logic [32:0] take_grant,
+    input logic [32:0] dreq_grant,
+    input logic [32:0] gntn_grant,
+    input logic [32:0] rls_grant,
+    input logic [32:0] retire_grant,
+    input logic [32:0] cmp_mask,
+    input logic [32:0] take_mask,
+    input logic [32:0] dreq_mask,
+    input logic [32:0] gntn_mask
 );
 
   localparam int N = 33;
@@ -111,12 +131,14 @@ module yl2_mshr_formal_sva (
 
   // Retirement bound, counted from the last fill beat at the unit's port. Cycles in which the
   // entry waits for a grant credit, the data array, the dataless grant lane, space in the
-  // completion write queue or its completion in the queue are not counted.
+  // completion write queue or its completion in the queue are not counted, nor cycles in which
+  // another entry is served ahead of it.
   for (genvar e = 0; e < MISSES; e++) begin : gen_entry
     logic tracked_q;
     logic [7:0] count_q;
     logic grant_pending;
     logic waiting;
+    logic passed;
     logic retiring;
 
     assign grant_pending = act_q[e] && gnt_q[e] && !gnt_done_q[e];
@@ -126,6 +148,11 @@ module yl2_mshr_formal_sva (
         (grant_pending && !ent_gdat[e] && !tp_gntn_ready) ||
         (act_q[e] && cmp_need_q[e] && !cmp_sent_q[e] && !tp_cmp_ready) ||
         (act_q[e] && cmp_sent_q[e] && !cmp_done_q[e]);
+    assign passed = (want_cmp[e] && cmp_load && !cmp_grant[e]) ||
+        (want_take[e] && ms_gntd_take && !(take_fire && take_grant[e])) ||
+        (want_dreq[e] && dreq_load && !dreq_grant[e]) ||
+        (want_gntn[e] && gntn_load && !gntn_grant[e]) ||
+        (want_rls[e] && !rls_grant[e]) || (want_retire[e] && !retire_grant[e]);
     assign retiring = ms_retire_valid && ms_retire_idx == 6'(e);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -137,13 +164,52 @@ module yl2_mshr_formal_sva (
         count_q   <= '0;
       end else if (retiring) begin
         tracked_q <= 1'b0;
-      end else if (tracked_q && !waiting && count_q != 8'hff) begin
+      end else if (tracked_q && !waiting && !passed && count_q != 8'hff) begin
         count_q <= count_q + 8'd1;
       end
     end
 
     retires_within_bound :
     assert property (retiring && tracked_q |-> int'(count_q) <= RETIRE_BOUND);
+  end
+
+  // A round-robin arbiter serves at most 32 other entries ahead of a waiting one. The mask holds
+  // every bit at and above the pointer, a clear mask standing for pointer 0, and the passes so far
+  // plus the entries between the pointer and the waiting entry never exceed the limit.
+  localparam int PASS_LIMIT = N - 1;
+  logic [N-1:0] arb_want[0:3];
+  logic [N-1:0] arb_grant[0:3];
+  logic [N-1:0] arb_mask[0:3];
+  logic arb_advance[0:3];
+  assign arb_want    = '{want_cmp, want_take, want_dreq, want_gntn};
+  assign arb_grant   = '{cmp_grant, take_grant, dreq_grant, gntn_grant};
+  assign arb_mask    = '{cmp_mask, take_mask, dreq_mask, gntn_mask};
+  assign arb_advance = '{cmp_load, take_fire, dreq_load, gntn_load};
+
+  for (genvar a = 0; a < 4; a++) begin : gen_arbiter
+    int pointer;
+    always_comb pointer = N - $countones(arb_mask[a]);
+
+    mask_is_suffix :
+    assert property (((arb_mask[a] << 1) & ~arb_mask[a]) == '0);
+
+    for (genvar e = 0; e < N; e++) begin : gen_entry
+      logic [5:0] passed_q;
+      int ahead;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) passed_q <= '0;
+        else if (!arb_want[a][e] || (arb_advance[a] && arb_grant[a][e])) passed_q <= '0;
+        else if (arb_advance[a]) passed_q <= passed_q + 6'd1;
+      end
+
+      always_comb ahead = arb_mask[a][e] ? e - pointer : N - pointer + e;
+
+      passes_and_distance :
+      assert property (arb_want[a][e] |-> int'(passed_q) + ahead <= PASS_LIMIT);
+      passed_within_limit :
+      assert property (int'(passed_q) <= PASS_LIMIT);
+    end
   end
 
 endmodule
@@ -164,5 +230,25 @@ bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
     .cmp_need_q  (u_ctl.cmp_need_q),
     .cmp_sent_q  (u_ctl.cmp_sent_q),
     .cmp_done_q  (u_ctl.cmp_done_q),
-    .free_q      (u_ctl.free_q)
+    .free_q      (u_ctl.free_q),
+    .want_cmp    (u_ctl.want_cmp),
+    .want_take   (u_ctl.want_take),
+    .want_dreq   (u_ctl.want_dreq),
+    .want_gntn   (u_ctl.want_gntn),
+    .want_rls    (u_ctl.want_rls),
+    .want_retire (u_ctl.want_retire),
+    .cmp_load    (u_ctl.cmp_load),
+    .take_fire   (u_ctl.take_fire),
+    .dreq_load   (u_ctl.dreq_load),
+    .gntn_load   (u_ctl.gntn_load),
+    .cmp_grant   (u_ctl.cmp_grant),
+    .take_grant  (u_ctl.take_grant),
+    .dreq_grant  (u_ctl.dreq_grant),
+    .gntn_grant  (u_ctl.gntn_grant),
+    .rls_grant   (u_ctl.rls_grant),
+    .retire_grant(u_ctl.retire_grant),
+    .cmp_mask    (u_ctl.u_cmp_arb.priority_mask),
+    .take_mask   (u_ctl.u_take_arb.priority_mask),
+    .dreq_mask   (u_ctl.u_dreq_arb.priority_mask),
+    .gntn_mask   (u_ctl.u_gntn_arb.priority_mask)
 );

@@ -1,0 +1,272 @@
+module yl2_mshr_retire_formal (
+    input clk,
+    input rst_n,
+    input tp_alloc_go_t3,
+    input [1:0] tp_alloc_kind_t3,
+    input [3:0] tp_alloc_way_t3,
+    input [3:0] tp_alloc_src_t3,
+    input [3:0] tp_alloc_opcode_t3,
+    input [1:0] tp_alloc_gnt_state_t3,
+    input tp_alloc_gnt_data_t3,
+    input tp_alloc_gnt_t3,
+    input tp_alloc_credit_t3,
+    input [14:0] tp_alloc_dir_t3,
+    input [7:0] tp_alloc_snp_targets_t3,
+    input tp_alloc_victim_t3,
+    input [14:0] tp_alloc_victim_dir_t3,
+    input tp_alloc_wb_t3,
+    input tp_cmp_ready,
+    input tp_cmp_done_go,
+    input [5:0] tp_cmp_done_idx,
+    input [8:0] tp_gntd_avail,
+    input tp_gntn_ready,
+    input mm_rd_ready,
+    input mm_fill_valid,
+    input [4:0] mm_fill_id,
+    input dt_ms_ready,
+    input sn_snp_ready,
+    input sn_done_go,
+    input [5:0] sn_done_idx,
+    input [7:0] sn_done_kept,
+    input sn_done_data,
+
+    // the entry checked, fixed for the whole trace
+    input [4:0] pick
+);
+
+  localparam N = 33;
+  localparam [1:0] KIND_ALLOC = 2'd0;
+  localparam [1:0] KIND_NOALLOC = 2'd1;
+  localparam [1:0] KIND_TRANS = 2'd2;
+  localparam RETIRE_BOUND = 24;
+  localparam STEPS = 6;
+
+  // lines play no part in retirement
+  wire [41:0] tp_cam_line_t2 = 42'd0;
+  wire [41:0] alloc_line_t3 = 42'd0;
+  wire [41:0] tp_alloc_victim_line_t3 = 42'd0;
+  reg [31:0] beat1_q;
+  wire fill_beat = beat1_q[mm_fill_id];
+
+  `include "yl2_mshr_formal_inst.svh"
+
+  // sources are the eight cores and the I/O port
+  always @(*) if (tp_alloc_valid_t3) assume (tp_alloc_src_t3 <= 4'd8);
+
+  // completions, snoop results and fill beats answer only what was sent, each beat once
+  reg [N-1:0] cmp_out_q;
+  reg [N-1:0] snp_out_q;
+  reg [31:0] rd_out_q;
+  always @(*) begin
+    if (tp_cmp_done_go) assume (tp_cmp_done_idx < 6'd33 && cmp_out_q[tp_cmp_done_idx]);
+    if (sn_done_go) assume (sn_done_idx < 6'd33 && snp_out_q[sn_done_idx]);
+    if (mm_fill_valid) assume (rd_out_q[mm_fill_id]);
+  end
+
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_out_q <= {N{1'b0}};
+      snp_out_q <= {N{1'b0}};
+      rd_out_q  <= 32'd0;
+      beat1_q   <= 32'd0;
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if (tp_cmp_done_go && tp_cmp_done_idx == e) cmp_out_q[e] <= 1'b0;
+        if (ms_cmp_valid && tp_cmp_ready && ms_cmp_idx == e) cmp_out_q[e] <= 1'b1;
+        if (sn_done_go && sn_done_idx == e) snp_out_q[e] <= 1'b0;
+        if (ms_snp_valid && sn_snp_ready && ms_snp_idx == e) snp_out_q[e] <= 1'b1;
+        if (tp_alloc_valid_t3 && ms_alloc_idx == e) begin
+          cmp_out_q[e] <= 1'b0;
+          snp_out_q[e] <= 1'b0;
+        end
+      end
+      for (e = 0; e < 32; e = e + 1) begin
+        if (ms_rd_valid && mm_rd_ready && ms_rd_id == e) rd_out_q[e] <= 1'b1;
+        if (mm_fill_valid && mm_fill_id == e) begin
+          beat1_q[e] <= !beat1_q[e];
+          if (beat1_q[e]) rd_out_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [4:0] pick_q;
+  always @(posedge clk) pick_q <= pick;
+  always @(*) if (!first_cycle) assume (pick == pick_q);
+
+  // state of the chosen entry
+  wire act = u_mshr.act_q[pick];
+  wire gdat = u_mshr.u_ctl.ent_gdat[pick];
+  wire [3:0] src = u_mshr.u_gnt.ent_src[pick];
+  wire grant_pending = act && u_mshr.u_ctl.gnt_q[pick] && !u_mshr.u_ctl.gnt_done_q[pick];
+  wire want_cmp = u_mshr.u_ctl.want_cmp[pick];
+  wire want_take = u_mshr.u_ctl.want_take[pick];
+  wire want_dreq = u_mshr.u_ctl.want_dreq[pick];
+  wire want_gntn = u_mshr.u_ctl.want_gntn[pick];
+  wire want_rls = u_mshr.u_ctl.want_rls[pick];
+  wire want_retire = u_mshr.u_ctl.want_retire[pick];
+
+  // waits named by the bound
+  wire waiting = (grant_pending && gdat && !u_mshr.u_ctl.credit_q[pick] &&
+                  (!tp_gntd_avail[src] || (ms_gntd_take && ms_gntd_dest == src))) ||
+      (grant_pending && gdat && !dt_ms_ready) || (grant_pending && !gdat && !tp_gntn_ready) ||
+      (act && u_mshr.u_ctl.cmp_need_q[pick] && !u_mshr.u_ctl.cmp_sent_q[pick] && !tp_cmp_ready) ||
+      (act && u_mshr.u_ctl.cmp_sent_q[pick] && !u_mshr.u_ctl.cmp_done_q[pick]);
+
+  // another entry served ahead of the chosen one
+  wire cmp_passed = want_cmp && u_mshr.u_ctl.cmp_load && !u_mshr.u_ctl.cmp_grant[pick];
+  wire take_passed = want_take && ms_gntd_take &&
+      !(u_mshr.u_ctl.take_fire && u_mshr.u_ctl.take_grant[pick]);
+  wire dreq_passed = want_dreq && u_mshr.u_ctl.dreq_load && !u_mshr.u_ctl.dreq_grant[pick];
+  wire gntn_passed = want_gntn && u_mshr.u_ctl.gntn_load && !u_mshr.u_ctl.gntn_grant[pick];
+  wire rls_passed = want_rls && !u_mshr.u_ctl.rls_grant[pick];
+  wire retire_passed = want_retire && !u_mshr.u_ctl.retire_grant[pick];
+  wire passed = cmp_passed || take_passed || dreq_passed || gntn_passed || rls_passed || retire_passed;
+
+  wire retiring = ms_retire_valid && ms_retire_idx == {1'b0, pick};
+
+  // counted cycles from the last fill beat
+  reg tracked_q;
+  reg [5:0] count_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q <= 1'b0;
+      count_q   <= 6'd0;
+    end else if (mm_fill_valid && fill_beat && mm_fill_id == pick && u_mshr.u_ctl.ent_kind[pick] != KIND_TRANS) begin
+      tracked_q <= 1'b1;
+      count_q   <= 6'd0;
+    end else if (retiring) begin
+      tracked_q <= 1'b0;
+    end else if (tracked_q && !waiting && !passed && count_q != 6'h3f) begin
+      count_q <= count_q + 6'd1;
+    end
+  end
+
+  // Every counted cycle moves the entry one step on: the closing beat leaves the fill stage, the
+  // completion is loaded, a credit is taken, the grant is loaded and then accepted, or the
+  // writeback is released. An entry whose grant has no way out never retires.
+  wire closing = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_beat_q && u_mshr.u_ctl.f1_id_q == pick;
+  wire f1_holds = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_id_q == pick;
+  wire rd_held = u_mshr.u_ctl.rd_valid_q && u_mshr.u_ctl.rd_id_q == pick;
+  wire [1:0] kind = u_mshr.u_ctl.ent_kind[pick];
+  wire reads = kind == KIND_ALLOC || kind == KIND_NOALLOC;
+  wire fill0 = u_mshr.u_ctl.fill0_q[pick];
+  wire fill1 = u_mshr.u_ctl.fill1_q[pick];
+  wire credit = u_mshr.u_ctl.credit_q[pick];
+  wire busy = u_mshr.u_ctl.gnt_busy_q[pick];
+  wire snp_idle = !u_mshr.u_ctl.snp_need_q[pick] && !u_mshr.u_ctl.snp_wait_q[pick];
+  wire rd_need = u_mshr.u_ctl.rd_need_q[pick];
+  wire snp_held = ms_snp_valid && ms_snp_idx == {1'b0, pick};
+  wire dreq_holds = u_mshr.u_ctl.dreq_valid_q && u_mshr.u_ctl.dreq_idx_q == {1'b0, pick};
+  wire gntn_holds = u_mshr.u_ctl.gntn_valid_q && u_mshr.u_ctl.gntn_idx_q == {1'b0, pick};
+  wire stuck = grant_pending && (kind == KIND_NOALLOC || (!gdat && !credit));
+  wire [2:0] grant_steps = !grant_pending ? 3'd0 : {2'b00, gdat && !credit && !busy} + {2'b00, !busy} + 3'd1;
+  wire [3:0] steps_left = {3'b000, !fill1} +
+      {3'b000, u_mshr.u_ctl.cmp_need_q[pick] && !u_mshr.u_ctl.cmp_sent_q[pick]} + {1'b0, grant_steps} +
+      {3'b000, u_mshr.u_ctl.rls_need_q[pick]};
+
+  reg [5:0] free_entries;
+  integer i;
+  always @(*) begin
+    free_entries = 6'd0;
+    for (i = 0; i < 32; i = i + 1) if (!u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
+  end
+
+  // one task proves the bound and another the limits of the arbiters
+`ifdef CHECK_BOUND
+  always @(*) begin
+    if (rst_n && !first_cycle) begin
+      retires_within_bound : assert (!(retiring && tracked_q) || count_q <= RETIRE_BOUND);
+
+      free_count_matches : assert (ms_free_count == free_entries);
+
+      // reads and fills of the chosen entry against the harness records
+      read_needed : assert (!act || !rd_need || (reads && !fill0 && !fill1 && !f1_holds && !rd_held &&
+                                                 !rd_out_q[pick]));
+      maintenance_reads_nothing : assert (!u_mshr.u_ctl.rd_need_q[32]);
+      read_after_snoop : assert (!act || !reads || rd_need || snp_idle);
+      beat_in_fill_stage : assert (!f1_holds || (act && reads && !rd_need && !rd_held && !fill1 &&
+                                   (u_mshr.u_ctl.f1_beat_q ? fill0 && !rd_out_q[pick] :
+                                    !fill0 && rd_out_q[pick] && beat1_q[pick])));
+      read_in_register : assert (!rd_held || (act && reads && !rd_need && snp_idle && !fill0 && !fill1 &&
+                                               !f1_holds && !rd_out_q[pick]));
+      read_out : assert (!rd_out_q[pick] || (act && reads && !rd_need && snp_idle && !fill1 && !closing));
+      first_beat_due : assert (!rd_out_q[pick] || beat1_q[pick] || (!fill0 && !f1_holds));
+      second_beat_due : assert (!rd_out_q[pick] || !beat1_q[pick] || fill0 || (f1_holds && !u_mshr.u_ctl.f1_beat_q));
+      no_read_no_beat : assert (rd_out_q[pick] || !beat1_q[pick]);
+
+      // the entry after its last fill beat
+      tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_q[pick] &&
+                                             !rd_held));
+      closing_counted_once : assert (!tracked_q || fill1 || (closing && count_q == 6'd0));
+      steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= STEPS);
+
+      // grants of the chosen entry
+      source_in_range : assert (!act || src <= 4'd8);
+      noalloc_no_completion : assert (!act || kind != KIND_NOALLOC || !u_mshr.u_ctl.cmp_need_q[pick]);
+      busy_in_register : assert (!act || !busy || (credit && u_mshr.u_ctl.gnt_q[pick] &&
+                                 !u_mshr.u_ctl.gnt_done_q[pick] && kind != KIND_NOALLOC &&
+                                 (gdat ? dreq_holds : gntn_holds)));
+      busy_after_fill : assert (!act || !busy || (snp_idle && (!reads || (fill0 && fill1))));
+      filled_no_beat : assert (!act || !reads || !fill1 || (!f1_holds && !rd_out_q[pick]));
+      snoop_in_register : assert (!snp_held || (act && u_mshr.u_ctl.snp_wait_q[pick] && !snp_out_q[pick]));
+      snoop_once : assert (!u_mshr.u_ctl.snp_need_q[pick] || (!u_mshr.u_ctl.snp_wait_q[pick] && !snp_held &&
+                                                             !snp_out_q[pick]));
+      snoop_out : assert (!snp_out_q[pick] || (act && u_mshr.u_ctl.snp_wait_q[pick]));
+      dreq_register : assert (!dreq_holds || (act && busy && gdat));
+      gntn_register : assert (!gntn_holds || (act && busy && !gdat));
+    end
+  end
+`endif
+
+  // passes at each round-robin arbiter
+`ifdef CHECK_LIMITS
+  wire check = rst_n && !first_cycle;
+
+  yl2_rr_limit_formal u_cmp_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_cmp),
+      .advance      (u_mshr.u_ctl.cmp_load),
+      .granted      (u_mshr.u_ctl.cmp_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_cmp_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_take_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_take),
+      .advance      (u_mshr.u_ctl.take_fire),
+      .granted      (u_mshr.u_ctl.take_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_take_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_dreq_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_dreq),
+      .advance      (u_mshr.u_ctl.dreq_load),
+      .granted      (u_mshr.u_ctl.dreq_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_dreq_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_gntn_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_gntn),
+      .advance      (u_mshr.u_ctl.gntn_load),
+      .granted      (u_mshr.u_ctl.gntn_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_gntn_arb.priority_mask)
+  );
+`endif
+
+endmodule
