@@ -51,13 +51,34 @@ module yl2_mshr_formal_sva (
     input logic [32:0] cmp_mask,
     input logic [32:0] take_mask,
     input logic [32:0] dreq_mask,
-    input logic [32:0] gntn_mask
+    input logic [32:0] gntn_mask,
+    input logic [32:0] fill0_q,
+    input logic [32:0] fill1_q,
+    input logic [32:0] rd_need_q,
+    input logic [32:0] snp_need_q,
+    input logic [32:0] snp_wait_q,
+    input logic [32:0] rls_need_q,
+    input logic [32:0] gnt_busy_q,
+    input logic f1_valid_q,
+    input logic f1_beat_q,
+    input logic [4:0] f1_id_q,
+    input logic rd_valid_q,
+    input logic [4:0] rd_id_q,
+    input logic snp_valid_q,
+    input logic [5:0] snp_idx_q,
+    input logic dreq_valid_q,
+    input logic [5:0] dreq_idx_q,
+    input logic gntn_valid_q,
+    input logic [5:0] gntn_idx_q
 );
 
   localparam int N = 33;
   localparam int MISSES = 32;
+  localparam logic [1:0] KIND_ALLOC = 2'd0;
+  localparam logic [1:0] KIND_NOALLOC = 2'd1;
   localparam logic [1:0] KIND_TRANS = 2'd2;
   localparam int RETIRE_BOUND = 24;
+  localparam int STEPS = 6;
 
   // lines joined from the two slices of the line fields
   logic [41:0] ent_line [0:32];
@@ -102,6 +123,9 @@ module yl2_mshr_formal_sva (
 
   free_count_matches :
   assert property (free_q == free_entries);
+
+  maintenance_reads_nothing :
+  assert property (!rd_need_q[N-1]);
 
   // a line that missed the cam is held in the next cycle only by the entry allocated meanwhile
   logic cam_hit_q;
@@ -171,6 +195,67 @@ module yl2_mshr_formal_sva (
 
     retires_within_bound :
     assert property (retiring && tracked_q |-> int'(count_q) <= RETIRE_BOUND);
+
+    // helper assertions of the proof
+    logic reads;
+    logic snp_idle;
+    logic closing;
+    logic f1_holds;
+    logic rd_held;
+    logic dreq_holds;
+    logic gntn_holds;
+    logic stuck;
+    int   steps_left;
+
+    assign reads = ent_kind[e] == KIND_ALLOC || ent_kind[e] == KIND_NOALLOC;
+    assign snp_idle = !snp_need_q[e] && !snp_wait_q[e];
+    assign f1_holds = f1_valid_q && f1_id_q == 5'(e);
+    assign closing = f1_holds && f1_beat_q;
+    assign rd_held = rd_valid_q && rd_id_q == 5'(e);
+    assign dreq_holds = dreq_valid_q && dreq_idx_q == 6'(e);
+    assign gntn_holds = gntn_valid_q && gntn_idx_q == 6'(e);
+    assign stuck = grant_pending && (ent_kind[e] == KIND_NOALLOC || (!ent_gdat[e] && !credit_q[e]));
+    always_comb begin
+      steps_left = int'(!fill1_q[e]) + int'(cmp_need_q[e] && !cmp_sent_q[e]) + int'(rls_need_q[e]);
+      if (grant_pending)
+        steps_left += 1 + int'(!gnt_busy_q[e]) + int'(ent_gdat[e] && !credit_q[e] && !gnt_busy_q[e]);
+    end
+
+    source_in_range :
+    assert property (act_q[e] |-> ent_src[e] <= 4'd8);
+    read_after_snoop :
+    assert property (act_q[e] && reads && !rd_need_q[e] |-> snp_idle);
+    read_needed :
+    assert property (act_q[e] && rd_need_q[e] |-> reads && !fill0_q[e] && !fill1_q[e] && !f1_holds && !rd_held);
+    read_in_register :
+    assert property (rd_held |-> act_q[e] && reads && !rd_need_q[e] && snp_idle && !fill0_q[e] && !fill1_q[e] &&
+                     !f1_holds);
+    beat_in_fill_stage :
+    assert property (f1_holds |-> act_q[e] && reads && !rd_need_q[e] && !rd_held && !fill1_q[e] &&
+                     (f1_beat_q ? fill0_q[e] : !fill0_q[e]));
+    filled_no_beat :
+    assert property (act_q[e] && reads && fill1_q[e] |-> !f1_holds);
+    tracked_entry :
+    assert property (tracked_q |-> act_q[e] && reads && !rd_need_q[e] && snp_idle && fill0_q[e] && !rd_held);
+    closing_counted_once :
+    assert property (tracked_q |-> fill1_q[e] || (closing && count_q == '0));
+    steps_bound_count :
+    assert property (tracked_q && !stuck |-> int'(count_q) + steps_left <= STEPS);
+    noalloc_no_completion :
+    assert property (act_q[e] && ent_kind[e] == KIND_NOALLOC |-> !cmp_need_q[e]);
+    busy_in_register :
+    assert property (act_q[e] && gnt_busy_q[e] |-> credit_q[e] && gnt_q[e] && !gnt_done_q[e] &&
+                     ent_kind[e] != KIND_NOALLOC && (ent_gdat[e] ? dreq_holds : gntn_holds));
+    busy_after_fill :
+    assert property (act_q[e] && gnt_busy_q[e] |-> snp_idle && (!reads || (fill0_q[e] && fill1_q[e])));
+    snoop_once :
+    assert property (snp_need_q[e] |-> !snp_wait_q[e] && !(snp_valid_q && snp_idx_q == 6'(e)));
+    snoop_in_register :
+    assert property (snp_valid_q && snp_idx_q == 6'(e) |-> act_q[e] && snp_wait_q[e]);
+    dreq_register :
+    assert property (dreq_holds |-> act_q[e] && gnt_busy_q[e] && ent_gdat[e]);
+    gntn_register :
+    assert property (gntn_holds |-> act_q[e] && gnt_busy_q[e] && !ent_gdat[e]);
   end
 
   // A round-robin arbiter serves at most 32 other entries ahead of a waiting one. The mask holds
@@ -250,5 +335,23 @@ bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
     .cmp_mask    (u_ctl.u_cmp_arb.priority_mask),
     .take_mask   (u_ctl.u_take_arb.priority_mask),
     .dreq_mask   (u_ctl.u_dreq_arb.priority_mask),
-    .gntn_mask   (u_ctl.u_gntn_arb.priority_mask)
+    .gntn_mask   (u_ctl.u_gntn_arb.priority_mask),
+    .fill0_q     (u_ctl.fill0_q),
+    .fill1_q     (u_ctl.fill1_q),
+    .rd_need_q   (u_ctl.rd_need_q),
+    .snp_need_q  (u_ctl.snp_need_q),
+    .snp_wait_q  (u_ctl.snp_wait_q),
+    .rls_need_q  (u_ctl.rls_need_q),
+    .gnt_busy_q  (u_ctl.gnt_busy_q),
+    .f1_valid_q  (u_ctl.f1_valid_q),
+    .f1_beat_q   (u_ctl.f1_beat_q),
+    .f1_id_q     (u_ctl.f1_id_q),
+    .rd_valid_q  (u_ctl.rd_valid_q),
+    .rd_id_q     (u_ctl.rd_id_q),
+    .snp_valid_q (u_ctl.snp_valid_q),
+    .snp_idx_q   (u_ctl.snp_idx_q),
+    .dreq_valid_q(u_ctl.dreq_valid_q),
+    .dreq_idx_q  (u_ctl.dreq_idx_q),
+    .gntn_valid_q(u_ctl.gntn_valid_q),
+    .gntn_idx_q  (u_ctl.gntn_idx_q)
 );
