@@ -456,11 +456,31 @@ the completion write is in the array four cycles after the last R beat, and
 the entry retires in the cycle after that.
 
 Retirement bound: once the memory has returned the last beat of a fill, an
-entry retires within 24 cycles, not counting the cycles in which it waits for
-a fill buffer credit, a grant credit, the data array or the dataless grant
-lane, space in the completion write queue, or its completion in the queue.
-The queue wait is at most 25 cycles and is asserted by the mshr checker, and
-the 24 cycles are checked by the miss entry testbench.
+entry retires within 24 counted cycles. A cycle is not counted when the entry
+waits for a fill buffer credit, a grant credit, the data array or the dataless
+grant lane, space in the completion write queue, or its completion in the
+queue. Nor is it counted when another entry is served ahead of it, which
+happens in these cases:
+
+- the completion, credit take, array read or dataless grant arbiter chooses
+  another entry while this one requests;
+- the fill stage takes a grant credit for another entry while this one wants
+  a credit;
+- the release or retirement choice, which takes the lowest index, picks
+  another entry while this one is ready.
+
+The four arbiters are round robin over the 33 entries, so while an entry keeps
+requesting, each of them chooses another entry at most 32 times before it.
+The fill stage's credit takes and the lowest-index choices have no such
+limit. The queue wait is at most 25 cycles and is asserted by the mshr
+checker. The bound and the limit of the four arbiters are proved for the
+shipped 33 entries, as described under Retirement bound in the verification
+document.
+
+No arbitration can keep the count at 24 once passes are counted. Completions
+that pile up while the write queue refuses them leave one at a time when it
+accepts again, and the last of up to 32 waits one counted cycle for each
+completion ahead of it.
 
 ``yl2_mshr`` contains only the instances of its sub-units, which are sized
 for the layout flow. ``yl2_mshr_ctl`` holds the progress of every entry, its

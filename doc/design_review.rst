@@ -227,6 +227,11 @@ issues.
        an entry allocated in every cycle, an entry whose last fill beat has
        arrived waits 25 counted cycles (bounded formal check, step 32).
      - medium
-     - None yet. The bound must name the arbiter wait, or the arbiter must
-       not pass over an entry whose fill has ended.
-     - ``dv/formal/trial/mshr_retire.sby`` (not in CI), ``yl2_mshr_formal_sva``
+     - The bound names the cycles in which another entry is served ahead of
+       the entry as a wait, and each round-robin arbiter passes a requesting
+       entry at most 32 times. No arbitration could keep the count without
+       that wait, because completions held back by a full write queue leave
+       one per cycle. The lowest-index release and retirement choices and the
+       fill stage's credit takes have no such limit, and none is stated.
+     - ``mshr_retire:bound`` and ``mshr_retire:limits`` in ``make formal``,
+       ``yl2_mshr_formal_sva``

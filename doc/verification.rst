@@ -38,6 +38,10 @@ load average of 19 to 21. Their processor time, yosys included, is given in
 parentheses: 113 CPU-seconds for the three together. A later ``make formal``
 run with two proofs at once, at a load average of 23 to 26, passed all 22
 proofs in 1,310 s of wall time and 860 CPU-seconds (674 user, 185 system).
+The two ``mshr_retire`` tasks were added after that run. They and
+``mshr_unique`` were measured with ``PROOFS='^mshr_(unique|retire)' JOBS=1
+dv/formal/run.sh`` at a load average of 14 to 16, in 157 s of wall time and
+116 CPU-seconds for the three, of which the two new tasks take 54.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -95,6 +99,20 @@ proofs in 1,310 s of wall time and 860 CPU-seconds (674 user, 185 system).
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
      - 116 (49 CPU)
+   * - ``mshr_retire:bound``
+     - a miss entry retires within 24 counted cycles of its last fill beat
+       (Retirement bound below)
+     - ``yl2_mshr``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 47 (33 CPU)
+   * - ``mshr_retire:limits``
+     - the completion, credit take, array read and dataless grant arbiters
+       each choose another entry at most 32 times while one entry requests
+     - ``yl2_mshr``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 31 (21 CPU)
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -287,47 +305,53 @@ lock, makes the proof fail.
 Retirement bound
 ~~~~~~~~~~~~~~~~
 
-The retirement bound of the miss entries (24 cycles after the last fill beat,
-not counting the stated waits) is not proved, and a bounded check finds it
-violated. A harness of ``yl2_mshr`` counts, for one entry chosen freely, the
-cycles after its last fill beat as ``yl2_mshr_formal_sva`` does. Completions,
-snoop results and fill beats answer only what the unit sent, and credits,
-readies and allocations into free entries are free. The tasks of
-``dv/formal/trial/mshr_retire.sby`` are not part of ``make formal``:
+The retirement bound of the miss entries (Retirement bound in the
+microarchitecture document) is proved by the two tasks of
+``dv/formal/mshr_retire.sby``. The harness shares its setup and the instance
+of ``yl2_mshr`` with the miss entry line harness through the include
+``yl2_mshr_formal_inst.svh``. It follows one miss entry, chosen freely and
+fixed for the trace, and counts the cycles after its last fill beat at the
+unit's port as ``yl2_mshr_formal_sva`` does. Completions, snoop results and
+fill beats answer only what the unit sent, each fill with two beats.
+Credits, readies and allocations into free entries are free, and sources are
+the numbers 0 to 8. Lines are tied to zero and merges are left out, because a
+merge cannot follow the last fill beat and neither changes when an entry may
+retire. The maintenance entry is not followed, because it has no fill.
 
-.. list-table::
-   :header-rows: 1
+The ``bound`` task proves that a retiring entry has counted at most 24
+cycles. The induction of depth 1 closes on helper assertions of three kinds.
+The first tie the chosen entry's read, fill beats and snoop to the harness's
+records of what was sent and answered. The second state design facts: the
+free count, that the maintenance entry never reads, that an entry reads only
+after its snoop, and that an entry whose grant is loaded holds the grant
+register and has its fill. The last is the ranking that gives the bound.
+After the last beat, every counted cycle moves the entry one step on (the
+closing beat leaves the fill stage, the completion is loaded, a credit is
+taken, the grant is loaded, the grant is accepted, or the writeback is
+released), so the count plus the steps left never exceeds 6. An entry whose
+grant cannot leave (a read without allocation that did not forward at its
+first beat, or a grant without data and without a credit) never retires and
+is excused from the ranking. Every helper assertion that is a fact of the
+design is asserted for every entry in ``yl2_mshr_formal_sva``, the ranking
+included. The miss entry testbench keeps its own check of 24 cycles, in
+which cycles lost to other entries are counted, and its tests stay within
+it.
 
-   * - task
-     - engine
-     - result
-     - time (s)
-   * - ``prove``
-     - smtbmc bitwuzla, k-induction of depth 4
-     - induction fails on a state that the counter alone does not rule out
-     - 209
-   * - ``bmc``
-     - smtbmc bitwuzla
-     - no violation in steps 0 to 29, stopped at its limit
-     - 900
-   * - ``bmc3``
-     - abc bmc3
-     - counterexample at step 32
-     - 326 (301 CPU)
+The ``limits`` task proves, for the chosen entry and each round-robin arbiter
+(completion, credit take, array read and dataless grant), that the arbiter
+chooses other entries at most 32 times while the entry keeps requesting. Its
+induction of depth 1 uses two helper assertions. The priority mask holds
+exactly the bits at and above the pointer, and the passes so far plus the
+number of entries from the pointer to the chosen one never exceed 32.
+Changing the arbiter to keep its last winner first makes the task fail.
 
-In the counterexample entry 0 is an allocating miss whose last fill beat
-arrives at step 4, so its count starts at step 5. From step 2 an entry is
-allocated in every cycle, into entries 1 to 25 in turn. All but one are
-transaction entries without snoop targets, and each of these wants its
-completion in the cycle after its allocation.
-``tp_cmp_ready`` is high from step 5, so no cycle is excused. The round-robin
-completion arbiter moves on to the newest entry every cycle and grants entry
-0 only at step 29, when allocation has stopped. Entry 0 retires at step 32
-after 25 counted cycles, one more than the bound. The stated bound does not
-cover cycles lost to other entries at the completion arbiter while the queue
-has space, so either the bound must name that wait or the arbiter must keep
-a waiting entry from being passed over. The checker keeps the bound as
-stated, and no test has hit the case.
+A cover run that is not part of ``make formal`` (smtbmc bitwuzla, depth 14)
+reaches a retirement of the chosen entry at step 6 and one with two counted
+cycles at step 9, so the assumptions leave the retirement reachable. Before
+the passes were excused, abc bmc3 found a retirement after 25 counted cycles
+at step 32. In that trace an entry was allocated in every cycle and wanted
+its completion at once, and the completion arbiter served each new entry
+ahead of the one whose fill had ended.
 
 Mutant m16
 ~~~~~~~~~~
@@ -391,8 +415,9 @@ Checkers in simulation
    * - ``yl2_mshr_formal_sva``
      - ``yl2_mshr``
      - one entry per line, the free count, a line that missed the CAM held in
-       the next cycle only by the entry allocated meanwhile, and the
-       retirement bound
+       the next cycle only by the entry allocated meanwhile, the retirement
+       bound with the helper assertions of its proof, and the pass limit of
+       the four round-robin arbiters
      - miss entry testbench, top-level tests
 
 Coverage
