@@ -314,9 +314,9 @@ fixed for the trace, and counts the cycles after its last fill beat at the
 unit's port as ``yl2_mshr_formal_sva`` does. Completions, snoop results and
 fill beats answer only what the unit sent, each fill with two beats.
 Credits, readies and allocations into free entries are free, and sources are
-the numbers 0 to 8. Lines are tied to zero and merges are left out, because a
-merge cannot follow the last fill beat and neither changes when an entry may
-retire. The maintenance entry is not followed, because it has no fill.
+the numbers 0 to 8. Lines are tied to zero, since no line decides when an
+entry retires. Merges are left out, because from the last fill beat on a
+merge only counts one more requester and an adoption is refused. The maintenance entry is not followed, because it has no fill.
 
 The ``bound`` task proves that a retiring entry has counted at most 24
 cycles. The induction of depth 1 closes on helper assertions of three kinds.
@@ -345,9 +345,11 @@ exactly the bits at and above the pointer, and the passes so far plus the
 number of entries from the pointer to the chosen one never exceed 32.
 Changing the arbiter to keep its last winner first makes the task fail.
 
-A cover run that is not part of ``make formal`` (smtbmc bitwuzla, depth 14)
-reaches a retirement of the chosen entry at step 6 and one with two counted
-cycles at step 9, so the assumptions leave the retirement reachable. Before
+The cover run ``dv/formal/trial/mshr_retire_cover.sby`` (smtbmc bitwuzla,
+depth 14) reaches a retirement of the chosen entry at step 6, one after two
+counted cycles at step 9 and one after three at step 10, so the assumptions
+leave retirement reachable. It took 696 s of wall time (578 CPU-seconds,
+most of it writing the traces), so it is not part of ``make formal``. Before
 the passes were excused, abc bmc3 found a retirement after 25 counted cycles
 at step 32. In that trace an entry was allocated in every cycle and wanted
 its completion at once, and the completion arbiter served each new entry

@@ -218,6 +218,17 @@ module yl2_mshr_retire_formal (
       gntn_register : assert (!gntn_holds || (act && busy && !gdat));
     end
   end
+
+  // retirements the assumptions must leave reachable
+`ifdef CHECK_COVER
+  always @(*) begin
+    if (rst_n && !first_cycle) begin
+      retires : cover (retiring && tracked_q);
+      retires_after_two : cover (retiring && tracked_q && count_q >= 6'd2);
+      retires_after_three : cover (retiring && tracked_q && count_q >= 6'd3);
+    end
+  end
+`endif
 `endif
 
   // passes at each round-robin arbiter

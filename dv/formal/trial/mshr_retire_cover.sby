@@ -1,0 +1,19 @@
+[options]
+mode cover
+depth 14
+timeout 1200
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D CHECK_BOUND -D CHECK_COVER --top yl2_mshr_retire_formal yl2_mshr_retire_formal.sv yl2_rr_limit_formal.sv -f rtl/yl2.f
+prep -top yl2_mshr_retire_formal
+memory_map
+opt -full
+
+[files]
+../yl2_mshr_retire_formal.sv
+../yl2_rr_limit_formal.sv
+../yl2_mshr_formal_inst.svh
+rtl ../../../rtl
