@@ -109,11 +109,13 @@ build_config() {
   local timer=()
   [ -x /usr/bin/time ] && timer=(/usr/bin/time -f "%e %U %S %M" -o "$dir/time.txt")
   rm -f "$dir/time.txt"
-  # groups outnumber the jobs so the large test coroutines spread over them
+  # groups outnumber the jobs so the large test coroutines spread over them, and the symbol
+  # table pieces are compiled as one file (dv/tb/syms.mk)
   (cd "$root" && ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing --top-module tb_top \
     -j "$threads" --output-groups $((threads * 2)) --Mdir "$dir/obj" -o sim \
     --timescale 1ns/1ps --x-initial unique --x-assign unique \
     -MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_GLOBAL=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow" \
+    -MAKEFLAGS "VM_SUPPORT_SLOW=Vtb_top_syms__Slow" -MAKEFLAGS "-f $root/dv/tb/syms.mk" \
     -CFLAGS -Wno-unused-result \
     --output-split 4000 --output-split-cfuncs 400 \
     -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
