@@ -195,9 +195,17 @@ pnr-report:
 
 .PHONY: netlist-test netlist-reset
 
-# yl2_snoop netlist in the miss unit testbench (Verilator) and out of reset from X (Icarus), outside CI
+# Netlists of the layout flow's synthesis step in the top-level testbench at
+# 128 sets (NETLIST_UNITS, default yl2_snoop) and yl2_snoop in the miss unit
+# testbench at 32 sets, both in Verilator, and yl2_snoop out of reset from X in
+# Icarus Verilog. Outside CI.
+NETLIST_UNITS ?= yl2_snoop
+
 netlist-test:
-	bash syn/pnr/netlist.sh test $(BUILD)/netlist_yl2_snoop
+	@failed=0; \
+	NETLIST_UNITS="$(NETLIST_UNITS)" bash syn/pnr/netlist.sh top $(BUILD)/netlist_s128 || failed=1; \
+	bash syn/pnr/netlist.sh test $(BUILD)/netlist_s32 || failed=1; \
+	exit $$failed
 
 netlist-reset:
-	bash syn/pnr/netlist.sh reset $(BUILD)/netlist_yl2_snoop
+	bash syn/pnr/netlist.sh reset $(BUILD)/netlist_s128

@@ -1,37 +1,104 @@
 #!/usr/bin/env bash
-# Usage: syn/pnr/netlist.sh test|reset [run folder]
-# Both checks use the yl2_snoop netlist of the layout flow's synthesis step,
-# made at the 32 sets of the miss unit testbench.
+# Usage: syn/pnr/netlist.sh test|top|reset [run folder]
+# Every check uses netlists of the layout flow's synthesis step. The unit check
+# (test) takes yl2_snoop at the 32 sets of the miss unit testbench, the
+# top-level check (top) the units of NETLIST_UNITS (default yl2_snoop) at the
+# 128 sets of make pnr, and the reset check yl2_snoop at 128 sets.
 set -u
 
-check=${1:?usage: netlist.sh test|reset [run folder]}
+check=${1:?usage: netlist.sh test|top|reset [run folder]}
+case $check in
+  test) sets=32 ;;
+  top | reset) sets=128 ;;
+  *)
+    echo "usage: netlist.sh test|top|reset [run folder]"
+    exit 1
+    ;;
+esac
 root=$(cd "$(dirname "$0")/../.." && pwd)
-run=$(realpath -m "${2:-$root/build/netlist_yl2_snoop}")
+run=$(realpath -m "${2:-$root/build/netlist_s$sets}")
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
-sets=32
-set_bits=5
-netlist=$run/flow/results/asap7/yl2_snoop/base/1_2_yosys.v
+units=yl2_snoop
+[ "$check" = top ] && units=${NETLIST_UNITS:-yl2_snoop}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v" "$root"/rtl/macro/*.v)
 cd "$root" || exit 1
 
-if [ ! -s "$netlist" ]; then
-  PNR_SETS=$sets bash syn/pnr/run.sh yl2_snoop synth "$run" || exit 1
-fi
-[ -s "$netlist" ] || { echo "FAIL missing $netlist"; exit 1; }
-grep -q "^module yl2_snoop(" "$netlist" || { echo "FAIL no yl2_snoop in $netlist"; exit 1; }
-# the set index width shows the set count the netlist was made at
-grep -q "^  input \[$((set_bits - 1)):0\] ms_snp_set;" "$netlist" ||
-  { echo "FAIL $netlist was not made at $sets sets"; exit 1; }
+netlist_of() {
+  echo "$run/$1/flow/results/asap7/$1/base/1_2_yosys.v"
+}
+
+# parameters that the design sets on the instance, declared again in the copy
+params_of() {
+  case $1 in
+    yl2_snoop) echo "SETS=$sets" ;;
+    yl2_repl) echo "PART_EN=1" ;;
+    *) return 1 ;;
+  esac
+}
+
+# checkers that read signals inside the unit, left out with its netlist
+checkers_of() {
+  case $1 in
+    yl2_snoop) echo dv/sva/yl2_snoop_sva.sv ;;
+    yl2_repl) echo dv/sva/yl2_repl_sva.sv ;;
+  esac
+}
+
+make_netlist() {
+  local unit=$1 netlist
+  netlist=$(netlist_of "$unit")
+  params_of "$unit" >/dev/null || { echo "FAIL no netlist check for $unit"; return 1; }
+  if [ ! -s "$netlist" ]; then
+    PNR_SETS=$sets nice -n 5 bash syn/pnr/run.sh "$unit" synth "$run/$unit" || return 1
+  fi
+  [ -s "$netlist" ] || { echo "FAIL missing $netlist"; return 1; }
+  grep -q "^module $unit(" "$netlist" || { echo "FAIL no $unit in $netlist"; return 1; }
+  # the set index width shows the set count the netlist was made at
+  if [ "$unit" = yl2_snoop ]; then
+    local bits=0
+    while [ $((1 << bits)) -lt "$sets" ]; do bits=$((bits + 1)); done
+    grep -q "^  input \[$((bits - 1)):0\] ms_snp_set;" "$netlist" ||
+      { echo "FAIL $netlist was not made at $sets sets"; return 1; }
+  fi
+}
+
+# A copy of the netlist declares the instance parameters again. They change
+# nothing in the netlist, so a value other than the one it was made with stops
+# the simulation.
+copy_netlist() {
+  local unit=$1 folder=$2 param lines=""
+  for param in $(params_of "$unit"); do
+    lines="$lines  parameter ${param%=*} = ${param#*=};\\
+  initial if (${param%=*} != ${param#*=}) \$fatal(1, \"$unit netlist made with $param\");\\
+"
+  done
+  sed "/^module $unit(/,/);/{/);/a\\
+${lines%\\
+}
+}" "$(netlist_of "$unit")" >"$folder/$unit.v"
+}
+
+# source files of a file list, nested lists included
+read_list() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    case $line in
+      '' | '#'* | +*) ;;
+      -f\ *) read_list "${line#-f }" ;;
+      *) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
+for unit in $units; do
+  make_netlist "$unit" || exit 1
+done
 
 case $check in
   test)
-    # The testbench sets SETS on the instance, so the parameter is declared
-    # again in a copy of the netlist, where it changes nothing.
     mkdir -p "$run/test"
-    sed "/^module yl2_snoop(/,/);/{/);/a\\
-  parameter SETS = $sets;
-}" "$netlist" >"$run/test/yl2_snoop.v"
+    copy_netlist yl2_snoop "$run/test"
     verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
       +incdir+rtl/include --top-module tb_miss --Mdir "$run/test/obj" -o tb_miss \
       rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
@@ -58,17 +125,53 @@ case $check in
     done
     exit $failed
     ;;
+  top)
+    # the top-level testbench with the netlists in place of their RTL, through
+    # the file lists of dv/tb/run.sh
+    top=$run/top
+    mkdir -p "$top"
+    files=()
+    skip=()
+    sva=()
+    for unit in $units; do
+      copy_netlist "$unit" "$top"
+      files+=("$top/$unit.v")
+      skip+=("rtl/bank/$unit.v" $(checkers_of "$unit"))
+    done
+    # The cell models set a timescale of 1ns/10ps, which would carry over to
+    # the testbench files after them, so a file that sets the testbench's own
+    # follows them.
+    echo '`timescale 1ns / 1ps' >"$top/timescale.v"
+    printf '`verilator_config\nlint_off -file "%s/*"\nlint_off -file "%s/*"\n' "$cells" "$top" \
+      >"$top/netlist.vlt"
+    rtl=$(read_list rtl/yl2.f | grep -v -x -F "$(printf '%s\n' "${skip[@]}")")
+    for file in dv/sva/*.sv; do
+      printf '%s\n' "${skip[@]}" | grep -q -x -F "$file" || sva+=("$file")
+    done
+    rm -rf "$top/env/logs"
+    echo "netlists of $units at $sets sets, checkers left out: $(printf '%s\n' "${skip[@]}" | grep '^dv/' | tr '\n' ' ')"
+    TOP_FILES="$top/netlist.vlt $rtl ${files[*]} ${models[*]} $top/timescale.v" \
+      SVA_FILES="${sva[*]}" LIST=${NETLIST_LIST:-dv/tests/netlist.txt} \
+      bash dv/tb/run.sh "$top/env" | tee "$top/run.log"
+    status=${PIPESTATUS[0]}
+    # the runner passes a run on its PASS line, and no log may hold an error
+    grep -q "^PASS" "$top/run.log" || { echo "FAIL no run passed"; status=1; }
+    for log in "$top"/env/logs/*.log; do
+      [ -f "$log" ] || continue
+      if grep -q '^FAIL\|%Error\|Assertion failed\|%Fatal' "$log"; then
+        echo "FAIL error in $log"
+        status=1
+      fi
+    done
+    exit "$status"
+    ;;
   reset)
     mkdir -p "$run/reset"
     iverilog -g2012 -o "$run/reset/sim" -I rtl/include -s snoop_reset_tb -P snoop_reset_tb.SETS=$sets \
-      syn/pnr/snoop_reset_tb.v "$netlist" "${models[@]}" >"$run/reset/build.log" 2>&1 ||
+      syn/pnr/snoop_reset_tb.v "$(netlist_of yl2_snoop)" "${models[@]}" >"$run/reset/build.log" 2>&1 ||
       { tail -20 "$run/reset/build.log"; echo "FAIL netlist reset build"; exit 1; }
     vvp -n "$run/reset/sim" >"$run/reset/sim.log" 2>&1
-    cat "$run/reset/sim.log" | grep -E "^(PASS|FAIL)"
+    grep -E "^(PASS|FAIL)" "$run/reset/sim.log"
     grep -q "^PASS" "$run/reset/sim.log" && ! grep -q "^FAIL" "$run/reset/sim.log"
-    ;;
-  *)
-    echo "usage: netlist.sh test|reset [run folder]"
-    exit 1
     ;;
 esac
