@@ -142,8 +142,10 @@ case $check in
     # the testbench files after them, so a file that sets the testbench's own
     # follows them.
     echo '`timescale 1ns / 1ps' >"$top/timescale.v"
-    printf '`verilator_config\nlint_off -file "%s/*"\nlint_off -file "%s/*"\n' "$cells" "$top" \
-      >"$top/netlist.vlt"
+    # The parser warns of the cells' specify blocks before it reads a file
+    # pattern, so that warning is turned off everywhere.
+    printf '`verilator_config\nlint_off -rule SPECIFYIGN\nlint_off -file "%s/*"\nlint_off -file "%s/*"\n' \
+      "$cells" "$top" >"$top/netlist.vlt"
     rtl=$(read_list rtl/yl2.f | grep -v -x -F "$(printf '%s\n' "${skip[@]}")")
     for file in dv/sva/*.sv; do
       printf '%s\n' "${skip[@]}" | grep -q -x -F "$file" || sva+=("$file")
