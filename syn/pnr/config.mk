@@ -23,6 +23,10 @@ SET_BITS := $(shell awk 'BEGIN { n = $(PNR_SETS); b = 0; while (n > 1) { n /= 2;
 # a data sub-bank takes the set bits above the two sub-bank bits
 TOP_PARAMS_yl2_data_sub = SET_HI_W $(shell expr $(SET_BITS) - 2)
 
+# the bank number of yl2_tagpipe_svc, which the netlist checks set per bank
+PNR_BANK ?= 0
+TOP_PARAMS_yl2_tagpipe_svc = BANK $(PNR_BANK)
+
 # the data array of one sub-bank, a row per way and beat of its sets
 TOP_PARAMS_yl2_ram_sp = WIDTH 312 DEPTH $(shell expr $(PNR_SETS) / 4 \* 32)
 export VERILOG_TOP_PARAMS = $(if $(filter $(UNIT),$(SETS_UNITS)),SETS $(PNR_SETS)) \

@@ -24,14 +24,15 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v" "$root"/rtl/macro/*.v)
 cd "$root" || exit 1
 
+# a unit with a BANK parameter has one netlist per bank (folder UNIT_bankN)
 netlist_of() {
-  echo "$run/$1/flow/results/asap7/$1/base/1_2_yosys.v"
+  echo "$run/$1/flow/results/asap7/${1%_bank[0-9]}/base/1_2_yosys.v"
 }
 
 # parameters that the design sets on the instance, declared again in the copy
 params_of() {
   case $1 in
-    yl2_snoop) echo "SETS=$sets" ;;
+    yl2_snoop | yl2_tagpipe_svc) echo "SETS=$sets" ;;
     yl2_repl) echo "PART_EN=1" ;;
     *) return 1 ;;
   esac
@@ -45,38 +46,99 @@ checkers_of() {
   esac
 }
 
+# set index input, whose width shows the set count a netlist was made at
+set_port_of() {
+  case $1 in
+    yl2_snoop) echo ms_snp_set ;;
+    yl2_tagpipe_svc) echo cs_mnt_set ;;
+  esac
+}
+
+banks_of() {
+  [ "$1" = yl2_tagpipe_svc ] && echo 0 1 2 3
+}
+
 make_netlist() {
-  local unit=$1 netlist
-  netlist=$(netlist_of "$unit")
+  local unit=$1 bank=${2:-} folder=$1 netlist port bits=0
+  [ -n "$bank" ] && folder=${unit}_bank$bank
+  netlist=$(netlist_of "$folder")
   params_of "$unit" >/dev/null || { echo "FAIL no netlist check for $unit"; return 1; }
   if [ ! -s "$netlist" ]; then
-    PNR_SETS=$sets nice -n 5 bash syn/pnr/run.sh "$unit" synth "$run/$unit" || return 1
+    PNR_SETS=$sets PNR_BANK=${bank:-0} nice -n 5 bash syn/pnr/run.sh "$unit" synth "$run/$folder" ||
+      return 1
+    [ -n "$bank" ] && echo "$bank" >"$run/$folder/bank"
   fi
   [ -s "$netlist" ] || { echo "FAIL missing $netlist"; return 1; }
   grep -q "^module $unit(" "$netlist" || { echo "FAIL no $unit in $netlist"; return 1; }
-  # the set index width shows the set count the netlist was made at
-  if [ "$unit" = yl2_snoop ]; then
-    local bits=0
+  port=$(set_port_of "$unit")
+  if [ -n "$port" ]; then
     while [ $((1 << bits)) -lt "$sets" ]; do bits=$((bits + 1)); done
-    grep -q "^  input \[$((bits - 1)):0\] ms_snp_set;" "$netlist" ||
+    grep -q "^  input \[$((bits - 1)):0\] $port;" "$netlist" ||
       { echo "FAIL $netlist was not made at $sets sets"; return 1; }
+  fi
+  if [ -n "$bank" ] && [ "$(cat "$run/$folder/bank" 2>/dev/null)" != "$bank" ]; then
+    echo "FAIL $netlist was not made for bank $bank"
+    return 1
   fi
 }
 
-# A copy of the netlist declares the instance parameters again. They change
-# nothing in the netlist, so a value other than the one it was made with stops
-# the simulation.
-copy_netlist() {
-  local unit=$1 folder=$2 param lines=""
-  for param in $(params_of "$unit"); do
-    lines="$lines  parameter ${param%=*} = ${param#*=};\\
-  initial if (${param%=*} != ${param#*=}) \$fatal(1, \"$unit netlist made with $param\");\\
-"
+# The parameters change nothing in a netlist, so a value other than the one it
+# was made with stops the simulation.
+param_lines() {
+  local param
+  for param in $(params_of "$1"); do
+    echo "  parameter ${param%=*} = ${param#*=};"
+    echo "  initial if (${param%=*} != ${param#*=}) \$fatal(1, \"$1 netlist made with $param\");"
   done
-  sed "/^module $unit(/,/);/{/);/a\\
-${lines%\\
 }
-}" "$(netlist_of "$unit")" >"$folder/$unit.v"
+
+# copy of a netlist under another module name, with lines after its port list
+copy_netlist() {
+  LINES_AFTER=$3 awk -v name="$2" '
+    /^module / && !done { sub(/^module [A-Za-z0-9_]+\(/, "module " name "("); header = 1 }
+    { print }
+    header && /\);/ { if (ENVIRON["LINES_AFTER"] != "") print ENVIRON["LINES_AFTER"]; header = 0; done = 1 }
+  ' "$1"
+}
+
+# A unit with a BANK parameter becomes a module of the same ports that takes
+# the netlist of its bank.
+bank_wrapper() {
+  local unit=$1 netlist bank
+  netlist=$(netlist_of "${unit}_bank0")
+  sed -n "/^module $unit(/,/);/p" "$netlist"
+  param_lines "$unit"
+  echo "  parameter BANK = 0;"
+  grep -E '^  (input|output) ' "$netlist"
+  echo "  generate"
+  echo "    case (BANK)"
+  for bank in $(banks_of "$unit"); do
+    echo "      $bank: begin : g_bank$bank"
+    echo "        ${unit}_bank$bank u_netlist (.*);"
+    echo "      end"
+  done
+  echo "      default: begin : g_no_bank"
+  echo "        initial \$fatal(1, \"no $unit netlist for bank %0d\", BANK);"
+  echo "      end"
+  echo "    endcase"
+  echo "  endgenerate"
+  echo "endmodule"
+}
+
+# the netlist files that stand for a unit, written into a folder
+place_netlist() {
+  local unit=$1 folder=$2 bank
+  if [ -z "$(banks_of "$unit")" ]; then
+    copy_netlist "$(netlist_of "$unit")" "$unit" "$(param_lines "$unit")" >"$folder/$unit.v"
+    echo "$folder/$unit.v"
+    return
+  fi
+  bank_wrapper "$unit" >"$folder/$unit.v"
+  echo "$folder/$unit.v"
+  for bank in $(banks_of "$unit"); do
+    copy_netlist "$(netlist_of "${unit}_bank$bank")" "${unit}_bank$bank" "" >"$folder/${unit}_bank$bank.v"
+    echo "$folder/${unit}_bank$bank.v"
+  done
 }
 
 # source files of a file list, nested lists included
@@ -92,13 +154,22 @@ read_list() {
 }
 
 for unit in $units; do
-  make_netlist "$unit" || exit 1
+  if [ -n "$(banks_of "$unit")" ]; then
+    for bank in $(banks_of "$unit"); do
+      make_netlist "$unit" "$bank" || exit 1
+    done
+    # the bank number must have reached synthesis, seen without the source attributes
+    for bank in $(banks_of "$unit"); do grep -v '^ *(\*' "$(netlist_of "${unit}_bank$bank")" | md5sum; done |
+      sort | uniq -d | grep -q . && { echo "FAIL $unit netlists of two banks are the same"; exit 1; }
+  else
+    make_netlist "$unit" || exit 1
+  fi
 done
 
 case $check in
   test)
     mkdir -p "$run/test"
-    copy_netlist yl2_snoop "$run/test"
+    place_netlist yl2_snoop "$run/test" >/dev/null
     verilator --binary --assert --timing -j 2 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
       +incdir+rtl/include --top-module tb_miss --Mdir "$run/test/obj" -o tb_miss \
       rtl/lib/yl2_fifo.v rtl/lib/yl2_rr_arb.v rtl/lib/yl2_credit.v \
@@ -134,8 +205,7 @@ case $check in
     skip=()
     sva=()
     for unit in $units; do
-      copy_netlist "$unit" "$top"
-      files+=("$top/$unit.v")
+      files+=($(place_netlist "$unit" "$top"))
       skip+=("rtl/bank/$unit.v" $(checkers_of "$unit"))
     done
     # The cell models set a timescale of 1ns/10ps, which would carry over to
