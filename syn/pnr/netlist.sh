@@ -97,7 +97,11 @@ copy_netlist() {
   LINES_AFTER=$3 awk -v name="$2" '
     /^module / && !done { sub(/^module [A-Za-z0-9_]+\(/, "module " name "("); header = 1 }
     { print }
-    header && /\);/ { if (ENVIRON["LINES_AFTER"] != "") print ENVIRON["LINES_AFTER"]; header = 0; done = 1 }
+    header && /\);/ {
+      if (ENVIRON["LINES_AFTER"] != "") print ENVIRON["LINES_AFTER"]
+      header = 0
+      done = 1
+    }
   ' "$1"
 }
 
@@ -136,7 +140,8 @@ place_netlist() {
   bank_wrapper "$unit" >"$folder/$unit.v"
   echo "$folder/$unit.v"
   for bank in $(banks_of "$unit"); do
-    copy_netlist "$(netlist_of "${unit}_bank$bank")" "${unit}_bank$bank" "" >"$folder/${unit}_bank$bank.v"
+    copy_netlist "$(netlist_of "${unit}_bank$bank")" "${unit}_bank$bank" "" \
+      >"$folder/${unit}_bank$bank.v"
     echo "$folder/${unit}_bank$bank.v"
   done
 }
@@ -159,8 +164,10 @@ for unit in $units; do
       make_netlist "$unit" "$bank" || exit 1
     done
     # the bank number must have reached synthesis, seen without the source attributes
-    for bank in $(banks_of "$unit"); do grep -v '^ *(\*' "$(netlist_of "${unit}_bank$bank")" | md5sum; done |
-      sort | uniq -d | grep -q . && { echo "FAIL $unit netlists of two banks are the same"; exit 1; }
+    for bank in $(banks_of "$unit"); do
+      grep -v '^ *(\*' "$(netlist_of "${unit}_bank$bank")" | md5sum
+    done | sort | uniq -d | grep -q . &&
+      { echo "FAIL $unit netlists of two banks are the same"; exit 1; }
   else
     make_netlist "$unit" || exit 1
   fi
