@@ -75,7 +75,7 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make model` | the Murphi models with rumur (not in CI) |
 | `make synth` | synthesis of the full design for ASAP7 and timing at 2,353 ps, or of one bank alone with `BANK_SETS=128` (not in CI, `syn/README.rst`) |
 | `make pnr` | place and route of one bank at 128 sets for ASAP7, unit by unit (`UNIT=yl2_snoop` for one), and the report of each unit (not in CI, `syn/README.rst`) |
-| `make netlist-test`, `make netlist-reset` | the synthesized `yl2_snoop` netlist in the miss unit testbench, and out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
+| `make netlist-test`, `make netlist-reset` | synthesized unit netlists in the top-level testbench at 128 sets and `yl2_snoop` in the miss unit testbench, and `yl2_snoop` out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
 
 `.ci/run` installs the packages it needs and runs `make lint` first. It then
 runs `make coverage`, which is `make test` with coverage on, then `make formal`
@@ -148,13 +148,19 @@ Not routed (cells after the synthesis step):
 - The logic of `yl2_tagpipe` (20,297) outside its sub-units: no layout of its
   own.
 
-The synthesized `yl2_snoop` netlist at 32 sets passes the 18 runs of the miss
-unit testbench (`make netlist-test`, in Verilator, because the testbench needs
-constructs that Icarus Verilog does not compile), and started from X in Icarus
-Verilog it leaves reset with every control output known (`make netlist-reset`).
 At 128 sets, `random`, `random_small`, `flush_idle` and `flush_traffic` passed
 once each (seed 1, `LIST=dv/tests/soak.txt`); they are in the soak list to keep
 CI within its time on two cores.
+
+Netlists of the layout flow's synthesis step are simulated by
+`make netlist-test` and `make netlist-reset` (`syn/README.rst`). With the
+`yl2_snoop` netlist made at 128 sets in all four banks, the top-level
+testbench at 128 sets passed `random` and `flush_traffic` at seed 1, with the
+reference model, the end-of-test checks and every bound checker except
+`yl2_snoop_sva`, which reads signals the netlist no longer has. Its build took
+662 s and at most 4.1 GB. The `yl2_snoop` netlist made at 32 sets passes the
+18 runs of the miss unit testbench, and the 128-set netlist, started from X in
+Icarus Verilog, leaves reset with every control output known.
 
 The stream of `perf_stream` evicts one prefill way per pass over the sets,
 so passes with only clean victims and passes with only dirty victims
