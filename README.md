@@ -148,9 +148,9 @@ Not routed (cells after the synthesis step):
 - The logic of `yl2_tagpipe` (20,297) outside its sub-units: no layout of its
   own.
 
-At 128 sets, `random`, `random_small`, `flush_idle` and `flush_traffic` passed
-once each (seed 1, `LIST=dv/tests/soak.txt`); they are in the soak list to keep
-CI within its time on two cores.
+With the RTL at 128 sets, `random`, `random_small`, `flush_idle` and
+`flush_traffic` passed once each (seed 1, `LIST=dv/tests/soak.txt`); they are
+in the soak list to keep CI within its time on two cores.
 
 Netlists of the layout flow's synthesis step are simulated by
 `make netlist-test` and `make netlist-reset` (`syn/README.rst`). With the
