@@ -160,7 +160,10 @@ reference model, the end-of-test checks and every bound checker except
 `yl2_snoop_sva`, which reads signals the netlist no longer has. Its build took
 662 s and at most 4.1 GB. The `yl2_snoop` netlist made at 32 sets passes the
 18 runs of the miss unit testbench, and the 128-set netlist, started from X in
-Icarus Verilog, leaves reset with every control output known.
+Icarus Verilog, leaves reset with every control output known. The same two
+top-level runs also passed with the netlists of `yl2_repl` and of
+`yl2_tagpipe_svc` (one per bank) added, without `yl2_repl_sva`
+(`NETLIST_UNITS`, a build of 552 s and at most 4.5 GB).
 
 The stream of `perf_stream` evicts one prefill way per pass over the sets,
 so passes with only clean victims and passes with only dirty victims
