@@ -8,6 +8,7 @@ rtl/bank/yl2_tagpipe_pay.v
 rtl/bank/yl2_tagpipe_inq.v
 rtl/bank/yl2_tagpipe_dec.v
 rtl/bank/yl2_tagpipe_svc.v
+rtl/bank/yl2_tagpipe_stage.v
 rtl/bank/yl2_tagpipe.v
 rtl/bank/yl2_mshr_ctl.v
 rtl/bank/yl2_mshr_line.v

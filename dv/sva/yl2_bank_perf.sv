@@ -363,8 +363,8 @@ bind yl2_bank yl2_bank_perf #(
     .t3_merge_adopt(tp_merge_adopt_t3),
     .t3_action(u_tagpipe.u_dec.done_action_t3),
     .t3_wait(u_tagpipe.u_dec.done_wait_t3),
-    .pick_valid(u_tagpipe.pick_valid_t0),
-    .wq_ready(u_tagpipe.wq_in_ready),
+    .pick_valid(u_tagpipe.u_stage.pick_valid_t0),
+    .wq_ready(u_tagpipe.u_stage.wq_in_ready),
     .snoop_block(sn_block_src),
     .slot_occupied(u_tagpipe.u_inq.u_slot.occupied),
     .slot_arrived(u_tagpipe.u_inq.u_slot.arrived),
@@ -372,9 +372,9 @@ bind yl2_bank yl2_bank_perf #(
     .slot_phase(u_tagpipe.u_inq.u_slot.phase),
     .entry_active(u_mshr.act_q[31:0]),
     .pick_evict(u_tagpipe.pick_evict_t0),
-    .pick_opcode(u_tagpipe.pick_hdr_t0[51:48]),
-    .state_write(u_tagpipe.w_valid),
-    .t4_write(u_tagpipe.t4_row_valid),
+    .pick_opcode(u_tagpipe.u_stage.pick_hdr_t0[51:48]),
+    .state_write(u_tagpipe.u_stage.w_valid),
+    .t4_write(u_tagpipe.u_stage.t4_row_valid),
     .t3_row_write(u_tagpipe.t3_valid && u_tagpipe.row_write_t3),
     .t3_age_write(u_tagpipe.u_dec.age_state_mask != '0)
 );

@@ -372,4 +372,26 @@ module yl2_tagpipe_sva #(
 
 endmodule
 
-bind yl2_tagpipe yl2_tagpipe_sva #(.SETS(SETS)) u_tagpipe_sva (.*);
+// the registers and queue of the lookup stages sit in u_stage
+bind yl2_tagpipe yl2_tagpipe_sva #(
+    .SETS(SETS)
+) u_tagpipe_sva (
+    .*,
+    .pick_enable_t0   (u_stage.pick_enable_t0),
+    .pick_valid_t0    (u_stage.pick_valid_t0),
+    .pick_source_t0   (u_stage.pick_source_t0),
+    .gntd_count       (u_stage.gntd_count),
+    .gntn_count       (u_stage.gntn_count),
+    .wq_in_ready      (u_stage.wq_in_ready),
+    .wq_pop           (u_stage.wq_pop),
+    .wq_count         (u_stage.wq_count),
+    .t4_row_valid     (u_stage.t4_row_valid),
+    .t1_service       (u_stage.t1_service),
+    .t1_took_gntd     (u_stage.t1_took_gntd),
+    .t1_took_gntn     (u_stage.t1_took_gntn),
+    .t2_valid         (u_stage.t2_valid),
+    .set_t2           (u_stage.set_t2),
+    .t2_oos           (u_stage.t2_oos),
+    .tag_fixed_t2     (u_stage.tag_fixed_t2),
+    .tag_err_double_t2(u_stage.tag_err_double_t2)
+);

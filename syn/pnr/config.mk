@@ -17,7 +17,7 @@ PNR_SETS ?= 128
 SETS_UNITS = yl2_tagpipe yl2_tagpipe_dec yl2_tagpipe_inq yl2_tagpipe_svc yl2_mshr yl2_snoop \
              yl2_data yl2_dir
 SETS_UNITS += yl2_mshr_cam
-SETS_UNITS += yl2_data_ctl yl2_tagpipe_slot
+SETS_UNITS += yl2_data_ctl yl2_tagpipe_slot yl2_tagpipe_stage
 SET_BITS := $(shell awk 'BEGIN { n = $(PNR_SETS); b = 0; while (n > 1) { n /= 2; b++ }; print b }')
 
 # a data sub-bank takes the set bits above the two sub-bank bits
