@@ -4,6 +4,8 @@ module yl2_tagpipe_sva #(
     input        clk,
     input        rst_n,
     input        dir_init_done,
+    input        req_start,
+    input [61:0] xb_req_hdr,
     input        dt_hold,
     input        wq_in_ready,
     input        wq_pop,
@@ -106,6 +108,10 @@ module yl2_tagpipe_sva #(
   // array write port
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(t4_row_valid && wq_pop));
+
+  // every request names one of the nine sources
+  a_request_source :
+  assert property (@(posedge clk) disable iff (!rst_n) req_start |-> xb_req_hdr[61:58] < 4'd9);
 
   // T0 holds
   a_hold_init :
@@ -377,6 +383,7 @@ bind yl2_tagpipe yl2_tagpipe_sva #(
     .SETS(SETS)
 ) u_tagpipe_sva (
     .*,
+    .req_start        (u_inq.req_start),
     .pick_enable_t0   (u_stage.pick_enable_t0),
     .pick_valid_t0    (u_stage.pick_valid_t0),
     .pick_source_t0   (u_stage.pick_source_t0),

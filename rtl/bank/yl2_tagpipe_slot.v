@@ -67,6 +67,7 @@ module yl2_tagpipe_slot #(
   localparam EVICT_SLOTS = YL2_CORES * YL2_EVICT_SLOTS;
   localparam SLOTS = REQ_SLOTS + EVICT_SLOTS;
   localparam SLOT_W = 6;
+  localparam SLOT_SPACE = 1 << SLOT_W;
 
   localparam [1:0] PHASE_QUEUED = 2'd0;
   localparam [1:0] PHASE_PIPE = 2'd1;
@@ -108,28 +109,32 @@ module yl2_tagpipe_slot #(
   endfunction
 
   // slot state
-  reg     [ SLOTS-1:0] arrived;
-  reg     [ SLOTS-1:0] ecc_replayed;
-  reg     [ SLOTS-1:0] need_gntd;
-  reg     [ SLOTS-1:0] need_gntn;
-  reg     [       1:0] phase                                               [0:SLOTS-1];
-  reg     [       1:0] wait_kind                                           [0:SLOTS-1];
-  reg     [       5:0] wait_entry                                          [0:SLOTS-1];
-  reg     [      61:0] header                                              [0:SLOTS-1];
+  reg     [     SLOTS-1:0] arrived;
+  reg     [     SLOTS-1:0] ecc_replayed;
+  reg     [     SLOTS-1:0] need_gntd;
+  reg     [     SLOTS-1:0] need_gntn;
+  reg     [           1:0] phase                                                    [0:SLOTS-1];
+  reg     [           1:0] wait_kind                                                [0:SLOTS-1];
+  reg     [           5:0] wait_entry                                               [0:SLOTS-1];
+  reg     [          61:0] header                                                   [0:SLOTS-1];
+
+  // A source field past the last source would index past the slots, so the
+  // slot numbers above them read as taken and are never chosen.
+  wire    [SLOT_SPACE-1:0] occupied_padded = {{SLOT_SPACE - SLOTS{1'b1}}, occupied};
 
   // arrivals on the request lane
-  reg     [SLOT_W-1:0] req_open_slot;
-  wire    [       3:0] req_source = xb_req_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W];
-  reg     [SLOT_W-1:0] req_new_slot;
+  reg     [    SLOT_W-1:0] req_open_slot;
+  wire    [           3:0] req_source = xb_req_hdr[YL2_REQ_SRC_LSB+:YL2_SRC_W];
+  reg     [    SLOT_W-1:0] req_new_slot;
 
-  wire    [SLOT_W-1:0] req_base = {2'b00, req_source} * SLOTS_PER_SOURCE;
-  reg     [SLOT_W-1:0] candidate;
-  integer              free_slot;
+  wire    [    SLOT_W-1:0] req_base = {2'b00, req_source} * SLOTS_PER_SOURCE;
+  reg     [    SLOT_W-1:0] candidate;
+  integer                  free_slot;
   always @(*) begin
     req_new_slot = {SLOT_W{1'b0}};
     for (free_slot = YL2_REQ_SLOTS - 1; free_slot >= 0; free_slot = free_slot - 1) begin
       candidate = req_base + free_slot[SLOT_W-1:0];
-      if (!occupied[candidate]) req_new_slot = candidate;
+      if (!occupied_padded[candidate]) req_new_slot = candidate;
     end
   end
 
