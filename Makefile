@@ -170,10 +170,7 @@ synth:
 # another, smallest first, followed by the report. Outside CI.
 PNR_UNITS := yl2_repl yl2_ram_sp yl2_tagpipe_svc yl2_mshr_cam yl2_tagpipe_pay yl2_tagpipe_dec \
              yl2_tagpipe_age yl2_mshr_ctl yl2_snoop yl2_data_ctl yl2_data_lbuf yl2_mshr_gnt \
-             yl2_mshr_line yl2_data_sub yl2_tagpipe_slot yl2_dir yl2_mem
-# The logic of these parents outside their sub-units has no layout of its own
-# yet, so a run over every unit fails on them.
-PNR_PARENTS := yl2_tagpipe
+             yl2_mshr_line yl2_tagpipe_stage yl2_data_sub yl2_tagpipe_slot yl2_dir yl2_mem
 PNR_RUNS ?= $(BUILD)
 UNIT ?=
 
@@ -186,12 +183,7 @@ pnr:
 	exit $$failed
 
 pnr-report:
-	@failed=0; \
-	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS))) || failed=1; \
-	$(if $(UNIT),,for parent in $(PNR_PARENTS); do \
-	  echo "FAIL $$parent: logic outside its sub-units not laid out"; failed=1; \
-	done;) \
-	exit $$failed
+	python3 syn/pnr/report.py $(addprefix $(PNR_RUNS)/pnr_,$(or $(UNIT),$(PNR_UNITS)))
 
 .PHONY: netlist-test netlist-reset
 

@@ -260,6 +260,15 @@ if that lookup's MSHR existed. Victim choice in T3 also excludes the way that
 the lookup in T4 reserved in the same set, because the CAM shows it only from
 the next cycle.
 
+``yl2_tagpipe`` contains only the instances of its sub-units, which are sized
+for the layout flow. The input queue (``yl2_tagpipe_inq``) holds the request
+and eviction slots and their choice at T0, ``yl2_tagpipe_svc`` the
+maintenance, flush and scrub lookups and ``yl2_tagpipe_dec`` the decision of
+T3. ``yl2_tagpipe_stage`` holds the grant credits, the choice between the
+queue and a service lookup, the stage registers of T1 to T4 with the check and
+the bypass of row writes, and the completion write queue. The signals between
+the sub-units are not registered, so the split adds no stage.
+
 Outcomes of T3
 ~~~~~~~~~~~~~~
 

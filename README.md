@@ -145,8 +145,8 @@ Not routed (cells after the synthesis step):
   `yl2_mshr_ctl` (8,971), `yl2_mshr_gnt` (14,203) and `yl2_mshr_line`
   (15,993, one layout for its two instances), not laid out. `yl2_mshr` holds
   only their instances.
-- The logic of `yl2_tagpipe` (20,297) outside its sub-units: no layout of its
-  own.
+- `yl2_tagpipe_stage` (20,541), the logic of `yl2_tagpipe` outside its other
+  sub-units: not laid out. `yl2_tagpipe` holds only instances.
 
 The synthesized `yl2_snoop` netlist at 32 sets passes the 18 runs of the miss
 unit testbench (`make netlist-test`, in Verilator, because the testbench needs
@@ -267,9 +267,9 @@ Targets and features not yet met:
   layout of `yl2_tagpipe_dec` stopped at pin placement (2,478 ports around a
   core of 197 micrometres perimeter) and the second, at 20% utilization, was
   routed. `yl2_data_sub` was not laid out.
-  `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances only, and none
-  of their sub-units (the largest has 21,836 cells) has been laid out. The
-  logic of `yl2_tagpipe` outside its sub-units has no layout.
+  `yl2_tagpipe`, `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances
+  only, and none of their sub-units (the largest has 21,836 cells) apart from
+  `yl2_tagpipe_svc` and `yl2_tagpipe_dec` has been laid out.
 - Coverage: 3 of the 823 cover points and bins of `dv/cov` that are not
   excluded were not hit in the `make coverage` run of `.ci/run`: a lost error
   (`cover_error_lost` fails, see above), the full point of the W order queue
@@ -299,8 +299,8 @@ Targets and features not yet met:
   until the lookup testbench gained a flush with no traffic. Row m54 brings
   back the fault of m27, which left the table when its line in `yl2_mshr` was
   rewritten, and the miss testbench's maintenance case kills it. The rows of
-  `yl2_mshr`, `yl2_tagpipe_inq` and `yl2_data` whose lines moved into the new
-  sub-units name the new files, with the same fault text. eqy proves m16
+  `yl2_mshr`, `yl2_tagpipe`, `yl2_tagpipe_inq` and `yl2_data` whose lines moved
+  into the new sub-units name the new files, with the same fault text. eqy proves m16
   equivalent in every partition (`dv/mutants/eqy/run.sh m16`), and a
   SymbiYosys miter proves m53 equivalent by k-induction, comparing every
   output in every cycle (`dv/mutants/eqy/run.sh m53`, 274 s). Both are listed
