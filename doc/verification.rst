@@ -710,9 +710,11 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - corrected and uncorrectable counts, directory, a replay that reads the
        array again
    * - ``cover_grant_buffers_full``
-     - a core holds ``core_gnt_ready`` low after initialization while grants
-       of every bank arrive
-     - every request served
+     - core 0 holds ``core_gnt_ready`` low after initialization while every
+       bank grants it four lines, then cores 1 to 3 hold it low while every
+       bank sends each of them four ReadUncached lines
+     - every request served once, and at each of the four cores a grant data
+       buffer that held four lines (beats counted by the core port checker)
    * - ``cover_data_mixed_beat``
      - one correctable and one uncorrectable word in one beat
      - poisoned beat, both counters, the corrected word in the array (failed
@@ -724,6 +726,17 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
    * - ``cover_error_lost``
      - R and B errors of 24 misses with dirty victims at once
      - the lost flag of the error log (fails, listed)
+   * - ``cover_error_meet``
+     - in bank 0, cores 0 to 3 read 16 lines with an uncorrectable word in
+       each beat while the fills of 16 misses of cores 4 to 7 are answered
+       with read errors, in rounds at memory latencies of 4 to 28 cycles until
+       an error finds no place to wait, then one more round while the log is
+       cleared again and again
+     - the first data error kept in the log with its way, beat, set and
+       syndrome and the overflow bit, ``IRQ_STATUS`` bits 0, 2 and 4, the
+       read hit, miss and data error counts, poisoned grants, after every
+       clear a logged error of the round and no overflow bit without one, and
+       an error lost at least once
 
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero

@@ -32,6 +32,63 @@
     end
   end
 
+  // lines of the error meeting rounds: read hits with an uncorrectable word in each beat, the
+  // ways that hold them, and misses whose fills return read errors
+  logic [47:0] cover_meet_hits[$];
+  int cover_meet_ways[$];
+  logic [47:0] cover_meet_misses[$];
+
+  // beats held in the grant data buffers of each core, largest per bank, and cycles full
+  `define COVER_GNTD_BEATS(c, b) u_top.gen_cport[c].u_cport.u_cport_sva.gen_bank[b].gntd_beats
+  `define COVER_GNTD_CORE(c) \
+    `COVER_GNTD_BEATS(c, 0), `COVER_GNTD_BEATS(c, 1), `COVER_GNTD_BEATS(c, 2), \
+        `COVER_GNTD_BEATS(c, 3)
+  int cover_gntd_full_cycles[CORES];
+
+  function automatic void cover_gntd_watch(input int core, input int beats0, input int beats1,
+                                            input int beats2, input int beats3);
+    if (beats0 >= 8 || beats1 >= 8 || beats2 >= 8 || beats3 >= 8) cover_gntd_full_cycles[core]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover_gntd_watch(0, `COVER_GNTD_CORE(0));
+      cover_gntd_watch(1, `COVER_GNTD_CORE(1));
+      cover_gntd_watch(2, `COVER_GNTD_CORE(2));
+      cover_gntd_watch(3, `COVER_GNTD_CORE(3));
+      cover_gntd_watch(4, `COVER_GNTD_CORE(4));
+      cover_gntd_watch(5, `COVER_GNTD_CORE(5));
+      cover_gntd_watch(6, `COVER_GNTD_CORE(6));
+      cover_gntd_watch(7, `COVER_GNTD_CORE(7));
+    end
+  end
+
+  `undef COVER_GNTD_CORE
+  `undef COVER_GNTD_BEATS
+
+  // places taken in the W order queue of bank 0, largest and cycles full
+  int cover_w_order_peak = 0;
+  int cover_w_order_full_cycles = 0;
+  bit cover_trace = 1'b0;
+  initial cover_trace = $test$plusargs("cover_trace");
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count) > cover_w_order_peak)
+        cover_w_order_peak = int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count);
+      if (int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count) >= 16) cover_w_order_full_cycles++;
+      if (cover_trace && (m_axi_awvalid[0] || m_axi_wvalid[0] ||
+                          u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid ||
+                          u_top.gen_bank[0].u_bank.u_mem.ms_rd_valid))
+        $display("TRACE %0d order %0d aw %b%b w %b%b fill %b rd %b%b b %b", cycle_count,
+                 u_top.gen_bank[0].u_bank.u_mem.u_w_order.count, m_axi_awvalid[0], m_axi_awready[0],
+                 m_axi_wvalid[0], m_axi_wready[0], u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid,
+                 u_top.gen_bank[0].u_bank.u_mem.ms_rd_valid,
+                 u_top.gen_bank[0].u_bank.u_mem.mm_rd_ready,
+                 m_axi_bvalid[0]);
+    end
+  end
+
   class cover_tests;
 
     static function logic [47:0] cover_address(input int bank, input int set, input int word);
@@ -610,6 +667,7 @@
     // core 0 leaves its grants waiting while every bank grants it four lines
     static task test_cover_grant_buffers_full();
       logic [47:0] lines[$];
+      longint read_start;
       max_outstanding[0] = 16;
       grant_ready_pct[0] = 0;
       for (int bank = 0; bank < BANKS; bank++)
@@ -625,6 +683,40 @@
       foreach (lines[index])
         if (yl2_ref_l1_state(0, longint'(lines[index][47:6])) == ST_I)
           yl2_ref_fail(0, longint'(lines[index]), "load not served after the grants waited");
+      if (cover_gntd_full_cycles[0] == 0)
+        cover_fail(lines[0], "no grant data buffer of core 0 held four lines");
+
+      // cores 1 to 3 leave their grants waiting while every bank sends each of them four
+      // ReadUncached lines
+      lines.delete();
+      read_start = cycle_count;
+      for (int core = 1; core < 4; core++) begin
+        max_outstanding[core] = 16;
+        grant_ready_pct[core] = 0;
+        for (int bank = 0; bank < BANKS; bank++)
+          for (int index = 0; index < 4; index++) begin
+            lines.push_back(cover_address(bank, 110 + 4 * core + index, index));
+            push(core, CMD_READ_UNCACHED, lines[lines.size()-1]);
+          end
+      end
+      run_cycles(600);
+      for (int core = 1; core < 4; core++) begin
+        if (core_gnt_valid[core] !== 1'b1)
+          cover_fail(lines[0], $sformatf("no grant waiting at core %0d", core));
+        grant_ready_pct[core] = 100;
+      end
+      wait_idle(20);
+      foreach (lines[index]) begin
+        err_grant_t grant;
+        if (cover_grants_of(1 + index / 16, lines[index], OPC_READ_UNCACHED, read_start, grant) != 1)
+          cover_fail(lines[index], "ReadUncached not granted once after the grants waited");
+      end
+      $display("COVER grant data buffers full in %0d, %0d, %0d and %0d cycles at cores 0 to 3",
+               cover_gntd_full_cycles[0], cover_gntd_full_cycles[1], cover_gntd_full_cycles[2],
+               cover_gntd_full_cycles[3]);
+      for (int core = 1; core < 4; core++)
+        if (cover_gntd_full_cycles[core] == 0)
+          cover_fail(0, $sformatf("no grant data buffer of core %0d held four lines", core));
     endtask
 
     // lookups of one set of bank 2 whose replay read the array rather than the corrected row
@@ -822,11 +914,326 @@
         if (cover_grants_of(2 + index % 6, dirty[index], OPC_READ_UNCACHED, read_start, grant) != 1)
           cover_fail(dirty[index], "ReadUncached of a flushed line not granted once");
       end
+      $display("COVER W order queue of bank 0: peak %0d places, full in %0d cycles",
+               cover_w_order_peak, cover_w_order_full_cycles);
       foreach (dirty[index]) csr_tests::csr_expect_memory_latest(dirty[index], "flushed line");
+    endtask
+
+
+    // Lines of bank 0 with an uncorrectable word in each beat, dirty in the L2 and held by no L1.
+    static task meet_plant(input int first_set, input int count);
+      int base;
+      base = cover_meet_hits.size();
+      for (int index = 0; index < count; index++) begin
+        logic [47:0] addr;
+        addr = cover_address(0, first_set + index, 0);
+        cover_meet_hits.push_back(addr);
+        push(index % 4, CMD_STORE, {addr[47:6], 3'd1, 3'd0});
+        push(index % 4, CMD_EVICT, addr);
+      end
+      wait_idle(20);
+      @(negedge clk);
+      for (int index = base; index < cover_meet_hits.size(); index++) begin
+        logic [47:0] addr;
+        logic [DIR_BITS-1:0] dir;
+        int way;
+        addr = cover_meet_hits[index];
+        way  = -1;
+        if (!dir_lookup(addr[47:6], way, dir)) cover_fail(addr, "line to corrupt is not in the L2");
+        cover_meet_ways.push_back(way);
+        error_tests::err_flip_data(addr, 0, 2, 3);
+        error_tests::err_flip_data(addr, 0, 2, 20);
+        error_tests::err_flip_data(addr, 1, 5, 3);
+        error_tests::err_flip_data(addr, 1, 5, 20);
+        yl2_ref_poison_beats(longint'(addr[47:6]), 'b11);
+      end
+    endtask
+
+    // Cores 4 to 7 miss on 16 lines whose fills return read errors, and cores 0 to 3 read the 16
+    // planted lines of the round, so data errors and read response errors of bank 0 arrive
+    // together.
+    static task meet_storm(input int round, input int miss_set, input int latency,
+                           output longint start);
+      memory_knobs(0, latency, 100, 1'b0, 1'b0);
+      error_tests::err_read_errors(0, 100);
+      @(negedge clk);
+      start = cycle_count;
+      for (int index = 0; index < 16; index++) begin
+        logic [47:0] addr;
+        addr = cover_address(0, miss_set + index, 0);
+        yl2_ref_poison_beats(longint'(addr[47:6]), 'b11);
+        cover_meet_misses.push_back(addr);
+        push(4 + index % 4, CMD_LOAD, addr);
+      end
+      for (int index = 16 * round; index < 16 * round + 16; index++)
+        push(index % 4, CMD_READ_UNCACHED, cover_meet_hits[index]);
+    endtask
+
+    static task meet_settle(input int round, input longint start, input string what);
+      wait_idle(20);
+      error_tests::err_read_errors(0, 0);
+      memory_knobs(0, 20, 100, 1'b0, 1'b0);
+      for (int index = 16 * round; index < 16 * round + 16; index++) begin
+        error_tests::err_expect_grant(4 + index % 4, cover_meet_misses[index], start, 2'b11,
+                                      {what, ": fill answered with read errors"});
+        error_tests::err_expect_grant(index % 4, cover_meet_hits[index], start, 2'b11,
+                                      {what, ": read of a line with two uncorrectable beats"});
+      end
+    endtask
+
+    // The log may hold only an error of the round: a data error of a planted line with its way
+    // and set, or a read response error of a miss with way zero. The overflow bit is never set
+    // while the log is empty.
+    static task meet_check_log(input int round, input string what, output bit valid);
+      logic [31:0] log;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] set_value;
+      logic [47:0] logged;
+      bit known;
+      csr_tests::csr_read("ERR_LOG", log);
+      valid = log[0];
+      if (log[1] && !log[0])
+        cover_fail(0, $sformatf("%s: ERR_LOG %h holds the overflow bit without an error", what,
+                                log));
+      if (!log[0]) return;
+      csr_tests::csr_read("ERR_ADDR_LO", low);
+      csr_tests::csr_read("ERR_ADDR_HI", high);
+      csr_tests::csr_read("ERR_SET", set_value);
+      logged = {high[15:0], low};
+      known  = 1'b0;
+      if (log[9:8] != 2'd0)
+        cover_fail(logged, $sformatf("%s: ERR_LOG %h names bank %0d", what, log, log[9:8]));
+      if (int'(log[7:4]) == CSR_LOG_DATA) begin
+        for (int index = 16 * round; index < 16 * round + 16; index++) begin
+          if (cover_meet_hits[index][47:6] != logged[47:6]) continue;
+          known = 1'b1;
+          if (int'(log[13:10]) != cover_meet_ways[index] || log[31:16] == '0 ||
+              int'(set_value) != error_tests::err_set(logged))
+            cover_fail(logged, $sformatf("%s: data error logged as ERR_LOG %h ERR_SET %0d, way %0d",
+                                         what, log, set_value, cover_meet_ways[index]));
+        end
+      end else if (int'(log[7:4]) == CSR_LOG_READ_RESPONSE) begin
+        for (int index = 16 * round; index < 16 * round + 16; index++) begin
+          if (cover_meet_misses[index][47:6] != logged[47:6]) continue;
+          known = 1'b1;
+          if (log[13:10] != '0)
+            cover_fail(logged, $sformatf("%s: read response error logged with way %0d", what,
+                                         log[13:10]));
+        end
+      end
+      if (!known)
+        cover_fail(logged, $sformatf("%s: ERR_LOG %h address %h is no error of the round", what,
+                                     log, logged));
+    endtask
+
+    static task meet_counters(output longint values[4]);
+      csr_tests::csr_counter(0, CSR_EV_READ_HIT, values[0]);
+      csr_tests::csr_counter(0, CSR_EV_MISS, values[1]);
+      csr_tests::csr_counter(0, CSR_EV_DATA_CORRECTED, values[2]);
+      csr_tests::csr_counter(0, CSR_EV_DATA_UNCORRECTABLE, values[3]);
+    endtask
+
+    static function void meet_expect_counts(input longint before[4], input longint after[4],
+                                            input int hits, input int misses, input int beats,
+                                            input string what);
+      longint expected[4];
+      string names[4];
+      expected = '{hits, misses, 0, beats};
+      names = '{"read hits", "misses", "corrected data beats", "uncorrectable data beats"};
+      for (int index = 0; index < 4; index++)
+        if (after[index] - before[index] != expected[index])
+          cover_fail(0, $sformatf("%s: bank 0 counted %0d %s, expected %0d", what,
+                                  after[index] - before[index], names[index], expected[index]));
+    endfunction
+
+    // Read hits of lines with an uncorrectable word in each beat and fills answered with read
+    // errors meet in bank 0, round after round at other memory latencies, until an error finds
+    // no place to wait. The log keeps the first error with the overflow bit, every uncorrectable
+    // beat is counted, and after a clear the overflow bit is set only with a logged error.
+    static task test_cover_error_meet();
+      logic [47:0] first;
+      logic [DIR_BITS-1:0] dir;
+      int first_way;
+      int latencies[6] = '{4, 12, 20, 28, 8, 16};
+      int rounds;
+      int lost_before;
+      int logged;
+      bit valid;
+      longint start;
+      longint before[4];
+      longint after[4];
+      logic [31:0] status;
+
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+      lost_before = cover_errors_lost;
+
+      // one uncorrectable word in beat 1, logged alone
+      first = cover_address(0, 300, 0);
+      push(0, CMD_STORE, {first[47:6], 3'd6, 3'd0});
+      push(0, CMD_EVICT, first);
+      wait_idle(20);
+      first_way = -1;
+      if (!dir_lookup(first[47:6], first_way, dir)) cover_fail(first, "first line not in the L2");
+      @(negedge clk);
+      error_tests::err_flip_data(first, 1, 6, 3);
+      error_tests::err_flip_data(first, 1, 6, 20);
+      yl2_ref_poison_beats(longint'(first[47:6]), 'b10);
+      meet_counters(before);
+      start = cycle_count;
+      push(1, CMD_READ_UNCACHED, first);
+      wait_idle(20);
+      error_tests::err_expect_grant(1, first, start, 2'b10, "first error");
+      csr_tests::csr_expect_log(CSR_LOG_DATA, 0, first_way, 1, first, 1'b1,
+                                error_tests::err_set(first), 0, "first error");
+
+      rounds = 0;
+      for (int round = 0; round < 6 && cover_errors_lost == lost_before; round++) begin
+        string what;
+        what = $sformatf("meeting round %0d", round);
+        meet_plant(310 + 32 * round, 16);
+        meet_storm(round, 326 + 32 * round, latencies[round], start);
+        meet_settle(round, start, what);
+        rounds++;
+      end
+      $display("COVER %0d errors of bank 0 found no place to wait in %0d rounds",
+               cover_errors_lost - lost_before, rounds);
+
+      csr_tests::csr_expect_log(CSR_LOG_DATA, 0, first_way, 1, first, 1'b1,
+                                error_tests::err_set(first), 1,
+                                "first error after the meeting rounds");
+      csr_tests::csr_expect("IRQ_STATUS", (32'h1 << CSR_IRQ_DATA) | (32'h1 << CSR_IRQ_MEM_READ) |
+                            (32'h1 << CSR_IRQ_OVERFLOW), 32'h7F, "after the meeting rounds");
+      meet_counters(after);
+      meet_expect_counts(before, after, 1 + 16 * rounds, 32 * rounds, 1 + 32 * rounds,
+                         "meeting rounds");
+
+      // the log cleared again and again while the errors of one more round arrive
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+      meet_plant(310 + 32 * rounds, 16);
+      meet_counters(before);
+      meet_storm(rounds, 326 + 32 * rounds, 12, start);
+      logged = 0;
+      for (int count = 0; count < 400 && idle_cycles < 20; count++) begin
+        meet_check_log(rounds, "log cleared during the round", valid);
+        if (valid) begin
+          logged++;
+          csr_tests::csr_write("ERR_LOG", 32'h1);
+        end
+      end
+      meet_settle(rounds, start, "round with clears");
+      meet_check_log(rounds, "log after the round with clears", valid);
+      if (valid) logged++;
+      $display("COVER %0d errors logged after clears, %0d errors lost in all", logged,
+               cover_errors_lost - lost_before);
+      if (logged < 2) cover_fail(0, $sformatf("%0d errors logged in a round with clears", logged));
+      csr_tests::csr_read("IRQ_STATUS", status);
+      if (status[3:0] != 4'b0101)
+        cover_fail(0, $sformatf("IRQ_STATUS %h after the round with clears, expected bits 0 and 2",
+                                status));
+      meet_counters(after);
+      meet_expect_counts(before, after, 16, 16, 32, "round with clears");
+
+      if (cover_errors_lost == lost_before)
+        cover_fail(cover_meet_hits[0], "no error of bank 0 found its hold full");
+      csr_tests::csr_write("ERR_LOG", 32'h1);
+      csr_tests::csr_clear_status(32'h7F);
+      csr_tests::csr_write("PREF_CTRL", 32'h1821);
+    endtask
+
+
+    // Flush-all moves dirty lines of bank 0 into the writeback buffer while its memory is closed.
+    // Every core then reads four of them with ReadUncached, so the reads are forwarded from the
+    // buffer back to back, and the memory opens while they are, so the AWs of the flushed lines
+    // join the W order queue while the forwards hold the buffer's read port.
+    static task test_cover_write_order_forward();
+      logic [47:0] dirty[$];
+      longint start;
+      longint done;
+      longint read_start;
+      int lines;
+      int delay;
+      int readers;
+      int scheme;
+      int bank;
+      bank = 0;
+      lines = 32;
+      delay = 0;
+      readers = 8;
+      scheme = 0;
+      void'($value$plusargs("wo_scheme=%d", scheme));
+      void'($value$plusargs("wo_lines=%d", lines));
+      void'($value$plusargs("wo_delay=%d", delay));
+      void'($value$plusargs("wo_readers=%d", readers));
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      for (int index = 0; index < lines; index++) begin
+        dirty.push_back(cover_address(bank, 64 + index, index % 8));
+        push(index % 4, CMD_STORE, dirty[index]);
+        push(index % 4, CMD_EVICT, dirty[index]);
+      end
+      wait_idle(20);
+      foreach (dirty[index]) check_dir(dirty[index], 8'h00, NONE, 1, "dirty line before the flush");
+
+      memory_knobs(bank, 20, 0, 1'b0, 1'b0);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+      csr_tests::csr_flush_start(start);
+      run_cycles(300);
+      foreach (dirty[index]) begin
+        int way;
+        logic [DIR_BITS-1:0] dir;
+        if (dir_lookup(dirty[index][47:6], way, dir))
+          cover_fail(dirty[index], "dirty line still present after the walk passed its set");
+      end
+
+      if (scheme == 1) begin
+        gen_mem[0].u_mem.w_budget = 0;
+        gen_mem[0].u_mem.write_latency = 1;
+        memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+        run_cycles(40);
+      end
+      @(negedge clk);
+      read_start = cycle_count;
+      for (int index = 0; index < 4 * readers && index < lines; index++)
+        push(index % readers, CMD_READ_UNCACHED, dirty[index]);
+      if (scheme == 1) begin
+        for (int count = 0; count < 400 && !u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid; count++)
+          @(posedge clk);
+        run_cycles(delay);
+        gen_mem[0].u_mem.w_budget = 4;
+        run_cycles(80);
+        gen_mem[0].u_mem.w_budget = -1;
+        gen_mem[0].u_mem.write_latency = 20;
+      end else begin
+        for (int count = 0; count < 400 && (core_gnt_valid & core_gnt_ready) == '0; count++)
+          @(posedge clk);
+        if ((core_gnt_valid & core_gnt_ready) == '0)
+          cover_fail(dirty[0],
+                     "no ReadUncached of a flushed line granted while the memory was closed");
+        run_cycles(delay);
+      end
+      memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+      csr_tests::csr_flush_wait(start, 20_000, done);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h0);
+      wait_idle(20);
+      $display("COVER W order queue of bank 0: peak %0d places, full in %0d cycles",
+               cover_w_order_peak, cover_w_order_full_cycles);
+      for (int index = 0; index < 4 * readers && index < lines; index++) begin
+        err_grant_t grant;
+        if (cover_grants_of(index % readers, dirty[index], OPC_READ_UNCACHED, read_start,
+                            grant) != 1)
+          cover_fail(dirty[index], "ReadUncached of a flushed line not granted once");
+      end
+      foreach (dirty[index]) csr_tests::csr_expect_memory_latest(dirty[index], "flushed line");
+      csr_tests::csr_write("PREF_CTRL", 32'h1821);
     endtask
 
   endclass
 
+  `TB_TEST(cover_error_meet, cover_tests::test_cover_error_meet())
+  `TB_TEST(cover_write_order_forward, cover_tests::test_cover_write_order_forward())
   `TB_TEST(cover_write_order_full, cover_tests::test_cover_write_order_full())
   `TB_TEST(cover_ecc_replay_held, cover_tests::test_cover_ecc_replay_held())
   `TB_TEST(cover_poison_grants, cover_tests::test_cover_poison_grants())

@@ -65,6 +65,7 @@
   } progress_site_t;
 
   progress_site_t progress_sites[$];
+  bit progress_watch_sites = 1'b0;
 
   class progress_tests;
 
@@ -404,8 +405,122 @@
       wait_idle(32);
     endtask
 
+
+    static function void mark_sites();
+      foreach (progress_sites[i])
+        if (progress_sites[i].fixed < 0 && site_word(progress_sites[i]) != progress_sites[i].bad)
+          progress_sites[i].fixed = cycle_count;
+    endfunction
+
+    // The sites of one bank must be scrubbed one step apart in time order. With check_rate, the
+    // sites scrubbed between from and to must also follow the interval within the carried slack.
+    static function int maint_sites(input int bank, input int interval, input longint from,
+                                    input longint to, input bit check_rate, input string what);
+      progress_site_t fixed[$];
+      longint first;
+      longint last;
+      longint expected;
+      int count;
+      foreach (progress_sites[i])
+        if (progress_sites[i].bank == bank && progress_sites[i].fixed >= 0)
+          fixed.push_back(progress_sites[i]);
+      for (int i = 1; i < fixed.size(); i++)
+        for (int j = i; j > 0 && fixed[j].fixed < fixed[j-1].fixed; j--) begin
+          progress_site_t swap;
+          swap = fixed[j];
+          fixed[j] = fixed[j-1];
+          fixed[j-1] = swap;
+        end
+      count = 0;
+      expected = 0;
+      first = -1;
+      last = -1;
+      for (int i = 0; i < fixed.size(); i++) begin
+        if (i > 0 && (fixed[i].set - fixed[i-1].set + SETS) % SETS != PROGRESS_SCRUB_STEP)
+          fail(fixed[i].addr, $sformatf(
+               "%s: bank %0d scrubbed set %0d after set %0d, expected set %0d", what, bank,
+               fixed[i].set, fixed[i-1].set, (fixed[i-1].set + PROGRESS_SCRUB_STEP) % SETS));
+        if (fixed[i].fixed < from || fixed[i].fixed > to) continue;
+        if (first >= 0) expected += longint'(PROGRESS_SCRUB_STEP) * longint'(interval);
+        else first = fixed[i].fixed;
+        last = fixed[i].fixed;
+        count++;
+      end
+      $display("PROGRESS %s: bank %0d scrubbed %0d sites from cycle %0d to %0d, %0d cycles at the interval",
+               what, bank, count, first, last, expected);
+      if (check_rate && count >= 2 &&
+          (last - first < expected - longint'(PROGRESS_SCRUB_CARRIED * interval) -
+           longint'(PROGRESS_SCRUB_SET_CYCLES) ||
+           last - first > expected + longint'(PROGRESS_SCRUB_CARRIED * interval) +
+           longint'(PROGRESS_SCRUB_SET_CYCLES)))
+        fail(fixed[0].addr, $sformatf("%s: bank %0d took %0d cycles for %0d steps, expected %0d",
+                                      what, bank, last - first, count - 1, expected));
+      return count;
+    endfunction
+
+    // Clean operations on bank 0 follow one another while the cache is full, every core runs and
+    // the scrub is at its minimum interval. Maintenance then takes the service lookups of bank 0
+    // first, and the scrub of that bank keeps no share and may lose ticks. Every bank must still
+    // scrub its sets in order, the other banks must keep the interval throughout, and bank 0 must
+    // keep it again once the maintenance has stopped and its carried sets are done.
+    static task test_scrub_rate_maint();
+      int interval;
+      longint maint_start;
+      longint maint_end;
+      longint finish_cycle;
+      int operations;
+      int after;
+      interval = 64;
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      csr_tests::csr_flush_fill_cache();
+      full_traffic(384, 1'b1);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20, 100, 1'b1, 1'b0);
+      random_all(1'b1);
+      run_cycles(2000);
+      place_sites();
+      progress_watch_sites = 1'b1;
+      csr_tests::csr_write("SCRUB_INTERVAL", 32'(interval));
+      csr_tests::csr_write("SCRUB_CTRL", 32'h1);
+      run_cycles(2000);
+
+      maint_start = cycle_count;
+      operations = 0;
+      while (cycle_count < maint_start + 6000) begin
+        logic [47:0] addr;
+        int set;
+        set = 1 + (operations * 7) % (SETS - 1);
+        if (set % PROGRESS_SCRUB_STEP == PROGRESS_SCRUB_PHASE) set++;
+        addr = address(0, set % SETS, CSR_FLUSH_TAG + longint'(operations % 16), 0);
+        csr_tests::csr_mnt_address(CSR_MNT_CLEAN, addr, "clean of bank 0 during the scrub");
+        csr_tests::csr_expect_memory_latest(addr, "line after a clean during the scrub");
+        operations++;
+      end
+      maint_end = cycle_count;
+      run_cycles(9000);
+      finish_cycle = cycle_count;
+      csr_tests::csr_write("SCRUB_CTRL", 32'h0);
+      random_all(1'b0);
+      wait_idle(32);
+      progress_watch_sites = 1'b0;
+
+      $display("PROGRESS %0d clean operations on bank 0 in %0d cycles", operations,
+               maint_end - maint_start);
+      void'(maint_sites(0, interval, maint_start, maint_end, 1'b0, "during maintenance"));
+      after = maint_sites(0, interval, maint_end + 1000, finish_cycle, 1'b1, "after maintenance");
+      if (after < 3)
+        fail(0, $sformatf("bank 0 scrubbed %0d sites after the maintenance stopped", after));
+      for (int bank = 1; bank < BANKS; bank++)
+        if (maint_sites(bank, interval, maint_start, finish_cycle, 1'b1, "beside maintenance") < 3)
+          fail(0, $sformatf("bank %0d scrubbed too few sites beside the maintenance", bank));
+    endtask
+
   endclass
 
   `TB_TEST(same_set_back_to_back, progress_tests::test_same_set_back_to_back())
   `TB_TEST(flush_hot_set, progress_tests::test_flush_hot_set())
+  // the sites are read every four cycles while a test watches them
+  always @(posedge clk)
+    if (rst_n && progress_watch_sites && cycle_count % 4 == 0) progress_tests::mark_sites();
+
+  `TB_TEST(scrub_rate_maint, progress_tests::test_scrub_rate_maint())
   `TB_TEST(scrub_rate_traffic, progress_tests::test_scrub_rate_traffic())

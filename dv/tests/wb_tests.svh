@@ -80,6 +80,25 @@
     end
   end
 
+  // the forwarded beats of one line leaving the memory port of bank 1 for the fill path, and the
+  // release of that line's held B when its first beat leaves
+  bit wb_watch_on = 1'b0;
+  logic [41:0] wb_watch_line;
+  logic [511:0] wb_watch_data;
+  longint wb_watch_beat[2];
+
+  always @(posedge clk) begin
+    if (rst_n && wb_watch_on && u_top.gen_bank[1].u_bank.u_mem.mm_fill_valid) begin
+      int beat;
+      beat = int'(u_top.gen_bank[1].u_bank.u_mem.mm_fill_beat);
+      if (wb_watch_beat[beat] < 0 &&
+          u_top.gen_bank[1].u_bank.u_mem.mm_fill_data == wb_watch_data[256*beat+:256]) begin
+        wb_watch_beat[beat] = cycle_count;
+        if (beat == 0) gen_mem[1].u_mem.hold_line(wb_watch_line, 1'b0);
+      end
+    end
+  end
+
   class wb_tests;
 
     // memory controls of one bank
@@ -460,8 +479,72 @@
       mem_commit_at_b(0, 1'b0);
     endtask
 
+
+    // A read of a dirty victim whose B is held is forwarded from the writeback buffer while the
+    // fills of other misses arrive with one free cycle in three. Direct R beats leave first, so
+    // the two forwarded beats leave in two of the free cycles, and the B, released when the first
+    // forwarded beat leaves, arrives between them. Rounds move the read against the fills until
+    // that order is seen.
+    static task test_wb_forward_b_between();
+      int bank;
+      int between;
+      bank = 1;
+      between = 0;
+      mem_commit_at_b(bank, 1'b1);
+      for (int round = 0; round < 8 && between == 0; round++) begin
+        logic [47:0] addr;
+        logic [41:0] line;
+        bit written;
+        longint since;
+        longint b_cycle;
+        addr = fresh(bank, 21 + 61 * round, round);
+        line = addr[47:6];
+        make_dirty(addr, 1'b0);
+        mem_hold_line(bank, line, 1'b1);
+        push_out(addr, 1'b1, written);
+        if (!written) begin
+          mem_hold_line(bank, line, 1'b0);
+          continue;
+        end
+        settle("victim written with its B held");
+
+        wb_watch_line = line;
+        wb_watch_data = mem_waiting_data(bank, line);
+        wb_watch_beat[0] = -1;
+        wb_watch_beat[1] = -1;
+        wb_watch_on = 1'b1;
+        memory_knobs(bank, 40, 100, 1'b0, 1'b0);
+        since = cycle_count;
+        for (int index = 0; index < 24; index++) begin
+          @(negedge clk);
+          push(2 + index % 6, CMD_LOAD, fresh(bank, 300 + 61 * round + index, index % 8));
+          if (index == 10 + round) push(1, CMD_READ_UNCACHED, addr);
+          run_cycles(3);
+        end
+        settle("forward among streaming fills");
+        wb_watch_on = 1'b0;
+        mem_hold_line(bank, line, 1'b0);
+        memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+        wait_idle(32);
+
+        b_cycle = b_since(line, since) ? wb_b_cycle[line] : -1;
+        $display("WB round %0d line %h: forwarded beats at cycles %0d and %0d, B at cycle %0d",
+                 round, {line, 6'd0}, wb_watch_beat[0], wb_watch_beat[1], b_cycle);
+        if (wb_watch_beat[0] < 0 || wb_watch_beat[1] < 0)
+          fail(addr, "read of a victim whose B was held not forwarded from the writeback buffer");
+        else if (b_cycle < 0) fail(addr, "no B for the victim after its release");
+        else if (b_cycle > wb_watch_beat[0] && b_cycle < wb_watch_beat[1]) between++;
+        if (yl2_ref_l1_state(1, longint'(line)) != ST_I)
+          yl2_ref_fail(1, longint'(addr), "ReadUncached left a copy in the L1");
+        csr_tests::csr_expect_memory_latest(addr, "victim after its B");
+      end
+      mem_commit_at_b(bank, 1'b0);
+      if (between == 0) fail(0, "no B arrived between the two beats of a forwarded read");
+    endtask
+
   endclass
 
   `TB_TEST(wb_forward_b_held, wb_tests::test_wb_forward_b_held())
   `TB_TEST(wb_b_error, wb_tests::test_wb_b_error())
+  `TB_TEST(wb_forward_b_between, wb_tests::test_wb_forward_b_between())
   `TB_TEST(wb_slots_full, wb_tests::test_wb_slots_full())
