@@ -1034,17 +1034,19 @@
       csr_tests::csr_counter(0, CSR_EV_DATA_UNCORRECTABLE, values[3]);
     endtask
 
-    static function void meet_expect_counts(input longint before[4], input longint after[4],
-                                            input int hits, input int misses, input int beats,
+    static function void meet_expect_counts(input longint counts_start[4],
+                                            input longint counts_end[4], input int hits,
+                                            input int misses, input int beats,
                                             input string what);
       longint expected[4];
       string names[4];
       expected = '{hits, misses, 0, beats};
       names = '{"read hits", "misses", "corrected data beats", "uncorrectable data beats"};
       for (int index = 0; index < 4; index++)
-        if (after[index] - before[index] != expected[index])
+        if (counts_end[index] - counts_start[index] != expected[index])
           cover_fail(0, $sformatf("%s: bank 0 counted %0d %s, expected %0d", what,
-                                  after[index] - before[index], names[index], expected[index]));
+                                  counts_end[index] - counts_start[index], names[index],
+                                  expected[index]));
     endfunction
 
     // Read hits of lines with an uncorrectable word in each beat and fills answered with read
@@ -1061,8 +1063,8 @@
       int logged;
       bit valid;
       longint start;
-      longint before[4];
-      longint after[4];
+      longint counts_start[4];
+      longint counts_end[4];
       logic [31:0] status;
 
       csr_tests::csr_write("PREF_CTRL", 32'h0);
@@ -1081,7 +1083,7 @@
       error_tests::err_flip_data(first, 1, 6, 3);
       error_tests::err_flip_data(first, 1, 6, 20);
       yl2_ref_poison_beats(longint'(first[47:6]), 'b10);
-      meet_counters(before);
+      meet_counters(counts_start);
       start = cycle_count;
       push(1, CMD_READ_UNCACHED, first);
       wait_idle(20);
@@ -1106,15 +1108,15 @@
                                 "first error after the meeting rounds");
       csr_tests::csr_expect("IRQ_STATUS", (32'h1 << CSR_IRQ_DATA) | (32'h1 << CSR_IRQ_MEM_READ) |
                             (32'h1 << CSR_IRQ_OVERFLOW), 32'h7F, "after the meeting rounds");
-      meet_counters(after);
-      meet_expect_counts(before, after, 1 + 16 * rounds, 32 * rounds, 1 + 32 * rounds,
-                         "meeting rounds");
+      meet_counters(counts_end);
+      meet_expect_counts(counts_start, counts_end, 1 + 16 * rounds, 32 * rounds,
+                         1 + 32 * rounds, "meeting rounds");
 
       // the log cleared again and again while the errors of one more round arrive
       csr_tests::csr_write("ERR_LOG", 32'h1);
       csr_tests::csr_clear_status(32'h7F);
       meet_plant(310 + 32 * rounds, 16);
-      meet_counters(before);
+      meet_counters(counts_start);
       meet_storm(rounds, 326 + 32 * rounds, 12, start);
       logged = 0;
       for (int count = 0; count < 400 && idle_cycles < 20; count++) begin
@@ -1134,8 +1136,8 @@
       if (status[3:0] != 4'b0101)
         cover_fail(0, $sformatf("IRQ_STATUS %h after the round with clears, expected bits 0 and 2",
                                 status));
-      meet_counters(after);
-      meet_expect_counts(before, after, 16, 16, 32, "round with clears");
+      meet_counters(counts_end);
+      meet_expect_counts(counts_start, counts_end, 16, 16, 32, "round with clears");
 
       if (cover_errors_lost == lost_before)
         cover_fail(cover_meet_hits[0], "no error of bank 0 found its hold full");

@@ -469,7 +469,7 @@
       longint maint_end;
       longint finish_cycle;
       int operations;
-      int after;
+      int later;
       interval = 64;
       csr_tests::csr_write("PREF_CTRL", 32'h0);
       csr_tests::csr_flush_fill_cache();
@@ -506,9 +506,9 @@
       $display("PROGRESS %0d clean operations on bank 0 in %0d cycles", operations,
                maint_end - maint_start);
       void'(maint_sites(0, interval, maint_start, maint_end, 1'b0, "during maintenance"));
-      after = maint_sites(0, interval, maint_end + 1000, finish_cycle, 1'b1, "after maintenance");
-      if (after < 3)
-        fail(0, $sformatf("bank 0 scrubbed %0d sites after the maintenance stopped", after));
+      later = maint_sites(0, interval, maint_end + 1000, finish_cycle, 1'b1, "after maintenance");
+      if (later < 3)
+        fail(0, $sformatf("bank 0 scrubbed %0d sites after the maintenance stopped", later));
       for (int bank = 1; bank < BANKS; bank++)
         if (maint_sites(bank, interval, maint_start, finish_cycle, 1'b1, "beside maintenance") < 3)
           fail(0, $sformatf("bank %0d scrubbed too few sites beside the maintenance", bank));
