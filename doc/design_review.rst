@@ -150,15 +150,19 @@ issues.
      - The slot is freed at B, and the line entry only once the forward has
        read its second beat (the RTL already held it, the plan now says so).
      - the mem testbench forwards 436 reads between the last W beat and B;
-       no directed case puts B between the two forwarded beats (listed)
+       ``wb_forward_b_between`` releases the held B of a victim when the
+       first beat of its forwarded read leaves, while the fills of other
+       misses leave one free cycle in three
    * - Back-to-back maintenance operations take the service lookups first, so
        the scrub gets about one lookup in 16 to 20 cycles and loses ticks at
        the minimum interval, against its stated share.
      - medium
      - The interface states that the walk and scrub shares and bounds do not
        hold while a maintenance operation waits for its lookups.
-     - none yet (listed): scrub at the minimum interval under traffic with
-       back-to-back maintenance
+     - ``scrub_rate_maint``: clean operations on bank 0 back to back for
+       6,000 cycles in a full cache under traffic, with the scrub at 64
+       cycles. Sets in order in every bank, the interval kept in banks 1 to
+       3 throughout and in bank 0 once the maintenance has stopped
    * - The scrub bound leaves out lookups that wait, so a set with two
        uncorrectable state words needs 38 counted cycles against 36.
      - medium

@@ -723,6 +723,15 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - the memory port closed while dirty victims keep arriving
      - reads of lines in the writeback buffer granted, flush-all and memory
        afterwards
+   * - ``cover_write_order_forward``
+     - flush-all moves 32 dirty lines of bank 0 into the writeback buffer
+       while its memory is closed, and every core then reads four of them
+       with ReadUncached. The memory opens once the forwards run, so the 16
+       AWs meet the forwards at the buffer's read port. With ``+wo_scheme=1``
+       the AWs are taken first with the W channel closed, and four W beats
+       are let through (write latency of one cycle) once the forwards run.
+     - every ReadUncached granted once, flush-all done, memory afterwards,
+       the peak and full cycles of the W order queue printed
    * - ``cover_error_lost``
      - R and B errors of 24 misses with dirty victims at once
      - the lost flag of the error log (fails, listed)
