@@ -1040,7 +1040,7 @@
                                             input string what);
       longint expected[4];
       string names[4];
-      expected = '{hits, misses, 0, beats};
+      expected = '{longint'(hits), longint'(misses), 0, longint'(beats)};
       names = '{"read hits", "misses", "corrected data beats", "uncorrectable data beats"};
       for (int index = 0; index < 4; index++)
         if (counts_end[index] - counts_start[index] != expected[index])

@@ -488,9 +488,11 @@
       while (cycle_count < maint_start + 6000) begin
         logic [47:0] addr;
         int set;
+        int tag;
         set = 1 + (operations * 7) % (SETS - 1);
         if (set % PROGRESS_SCRUB_STEP == PROGRESS_SCRUB_PHASE) set++;
-        addr = address(0, set % SETS, CSR_FLUSH_TAG + longint'(operations % 16), 0);
+        tag = operations % 16;
+        addr = address(0, set % SETS, CSR_FLUSH_TAG + longint'(tag), 0);
         csr_tests::csr_mnt_address(CSR_MNT_CLEAN, addr, "clean of bank 0 during the scrub");
         csr_tests::csr_expect_memory_latest(addr, "line after a clean during the scrub");
         operations++;
