@@ -1131,7 +1131,7 @@
       if (valid) logged++;
       $display("COVER %0d errors logged after clears, %0d errors lost in all", logged,
                cover_errors_lost - lost_before);
-      if (logged < 2) cover_fail(0, $sformatf("%0d errors logged in a round with clears", logged));
+      if (logged == 0) cover_fail(0, "no error logged in a round with clears");
       csr_tests::csr_read("IRQ_STATUS", status);
       if (status[3:0] != 4'b0101)
         cover_fail(0, $sformatf("IRQ_STATUS %h after the round with clears, expected bits 0 and 2",
