@@ -731,7 +731,8 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        the AWs are taken first with the W channel closed, and four W beats
        are let through (write latency of one cycle) once the forwards run.
      - every ReadUncached granted once, flush-all done, memory afterwards,
-       the peak and full cycles of the W order queue printed
+       the peak and full cycles of the W order queue printed (fails, listed:
+       20 of the 32 lines are still present 300 cycles into the flush)
    * - ``cover_error_lost``
      - R and B errors of 24 misses with dirty victims at once
      - the lost flag of the error log (fails, listed)
@@ -745,7 +746,7 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        syndrome and the overflow bit, ``IRQ_STATUS`` bits 0, 2 and 4, the
        read hit, miss and data error counts, poisoned grants, after every
        clear a logged error of the round and no overflow bit without one, and
-       an error lost at least once
+       an error lost at least once (listed, see the known issues)
 
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero
