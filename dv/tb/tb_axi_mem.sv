@@ -57,8 +57,6 @@ module tb_axi_mem (
   int err_pct = 0;
   bit reorder = 1'b0;
   bit stop_on_error = 1'b1;
-  // W beats still taken, and none once it reaches zero (negative takes every beat)
-  int w_budget = -1;
 
   // per-line write controls: B held after W, B answered SLVERR, data stored only at B
   bit hold_b_line[logic [41:0]];
@@ -430,10 +428,7 @@ module tb_axi_mem (
       // transfers of this edge
       if (arvalid && arready) accept_read();
       if (awvalid && awready) accept_write_addr();
-      if (wvalid && wready) begin
-        accept_write_beat();
-        if (w_budget > 0) w_budget--;
-      end
+      if (wvalid && wready) accept_write_beat();
       commit_writes();
 
       if (rvalid && !rready) violation("R beat not accepted", {r_current.line, 6'd0});
@@ -484,7 +479,7 @@ module tb_axi_mem (
       bresp <= b_current.resp;
       arready <= chance(ready_pct);
       awready <= chance(ready_pct);
-      wready <= chance(ready_pct) && w_budget != 0;
+      wready <= chance(ready_pct);
     end
   end
 

@@ -69,23 +69,11 @@
   // places taken in the W order queue of bank 0, largest and cycles full
   int cover_w_order_peak = 0;
   int cover_w_order_full_cycles = 0;
-  bit cover_trace = 1'b0;
-  initial cover_trace = $test$plusargs("cover_trace");
-
   always @(posedge clk) begin
     if (rst_n) begin
       if (int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count) > cover_w_order_peak)
         cover_w_order_peak = int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count);
       if (int'(u_top.gen_bank[0].u_bank.u_mem.u_w_order.count) >= 16) cover_w_order_full_cycles++;
-      if (cover_trace && (m_axi_awvalid[0] || m_axi_wvalid[0] ||
-                          u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid ||
-                          u_top.gen_bank[0].u_bank.u_mem.ms_rd_valid))
-        $display("TRACE %0d order %0d aw %b%b w %b%b fill %b rd %b%b b %b", cycle_count,
-                 u_top.gen_bank[0].u_bank.u_mem.u_w_order.count, m_axi_awvalid[0], m_axi_awready[0],
-                 m_axi_wvalid[0], m_axi_wready[0], u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid,
-                 u_top.gen_bank[0].u_bank.u_mem.ms_rd_valid,
-                 u_top.gen_bank[0].u_bank.u_mem.mm_rd_ready,
-                 m_axi_bvalid[0]);
     end
   end
 
@@ -1157,19 +1145,11 @@
       longint done;
       longint read_start;
       int lines;
-      int delay;
       int readers;
-      int scheme;
       int bank;
       bank = 0;
       lines = 32;
-      delay = 0;
       readers = 8;
-      scheme = 0;
-      void'($value$plusargs("wo_scheme=%d", scheme));
-      void'($value$plusargs("wo_lines=%d", lines));
-      void'($value$plusargs("wo_delay=%d", delay));
-      void'($value$plusargs("wo_readers=%d", readers));
       csr_tests::csr_write("PREF_CTRL", 32'h0);
       for (int index = 0; index < lines; index++) begin
         dirty.push_back(cover_address(bank, 64 + index, index % 8));
@@ -1190,32 +1170,15 @@
           cover_fail(dirty[index], "dirty line still present after the walk passed its set");
       end
 
-      if (scheme == 1) begin
-        gen_mem[0].u_mem.w_budget = 0;
-        gen_mem[0].u_mem.write_latency = 1;
-        memory_knobs(bank, 20, 100, 1'b0, 1'b0);
-        run_cycles(40);
-      end
       @(negedge clk);
       read_start = cycle_count;
       for (int index = 0; index < 4 * readers && index < lines; index++)
         push(index % readers, CMD_READ_UNCACHED, dirty[index]);
-      if (scheme == 1) begin
-        for (int count = 0; count < 400 && !u_top.gen_bank[0].u_bank.u_mem.mm_fill_valid; count++)
-          @(posedge clk);
-        run_cycles(delay);
-        gen_mem[0].u_mem.w_budget = 4;
-        run_cycles(80);
-        gen_mem[0].u_mem.w_budget = -1;
-        gen_mem[0].u_mem.write_latency = 20;
-      end else begin
-        for (int count = 0; count < 400 && (core_gnt_valid & core_gnt_ready) == '0; count++)
-          @(posedge clk);
-        if ((core_gnt_valid & core_gnt_ready) == '0)
-          cover_fail(dirty[0],
-                     "no ReadUncached of a flushed line granted while the memory was closed");
-        run_cycles(delay);
-      end
+      for (int count = 0; count < 400 && (core_gnt_valid & core_gnt_ready) == '0; count++)
+        @(posedge clk);
+      if ((core_gnt_valid & core_gnt_ready) == '0)
+        cover_fail(dirty[0],
+                   "no ReadUncached of a flushed line granted while the memory was closed");
       memory_knobs(bank, 20, 100, 1'b0, 1'b0);
       csr_tests::csr_flush_wait(start, 20_000, done);
       csr_tests::csr_write("IRQ_ENABLE", 32'h0);
