@@ -54,6 +54,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # yl2_tagpipe_dec is combinational with 2,478 ports, which do not fit around
 # the core that 40% utilization gives it, so its core is made larger.
 CORE_UTILIZATION_yl2_tagpipe_dec = 20
+# yl2_tagpipe_stage has 4,633 ports, which need a perimeter of 445 um
+CORE_UTILIZATION_yl2_tagpipe_stage = 25
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
