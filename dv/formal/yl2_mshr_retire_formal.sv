@@ -38,8 +38,7 @@ module yl2_mshr_retire_formal (
   localparam [1:0] KIND_ALLOC = 2'd0;
   localparam [1:0] KIND_NOALLOC = 2'd1;
   localparam [1:0] KIND_TRANS = 2'd2;
-  localparam RETIRE_BOUND = 24;
-  localparam STEPS = 6;
+  localparam RETIRE_BOUND = 6;
 
   // lines play no part in retirement
   wire [41:0] tp_cam_line_t2 = 42'd0;
@@ -200,7 +199,7 @@ module yl2_mshr_retire_formal (
       tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_q[pick] &&
                                              !rd_held));
       closing_counted_once : assert (!tracked_q || fill1 || (closing && count_q == 6'd0));
-      steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= STEPS);
+      steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= RETIRE_BOUND);
 
       // grants of the chosen entry
       source_in_range : assert (!act || src <= 4'd8);

@@ -77,8 +77,7 @@ module yl2_mshr_formal_sva (
   localparam logic [1:0] KIND_ALLOC = 2'd0;
   localparam logic [1:0] KIND_NOALLOC = 2'd1;
   localparam logic [1:0] KIND_TRANS = 2'd2;
-  localparam int RETIRE_BOUND = 24;
-  localparam int STEPS = 6;
+  localparam int RETIRE_BOUND = 6;
 
   // lines joined from the two slices of the line fields
   logic [41:0] ent_line [0:32];
@@ -240,7 +239,7 @@ module yl2_mshr_formal_sva (
     closing_counted_once :
     assert property (tracked_q |-> fill1_q[e] || (closing && count_q == '0));
     steps_bound_count :
-    assert property (tracked_q && !stuck |-> int'(count_q) + steps_left <= STEPS);
+    assert property (tracked_q && !stuck |-> int'(count_q) + steps_left <= RETIRE_BOUND);
     noalloc_no_completion :
     assert property (act_q[e] && ent_kind[e] == KIND_NOALLOC |-> !cmp_need_q[e]);
     busy_in_register :
