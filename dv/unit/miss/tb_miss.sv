@@ -5,7 +5,7 @@ module tb_miss;
   localparam SETS = 32;
   localparam SW = 5;
   localparam [1:0] BANK = 2'd1;
-  localparam RETIRE_BOUND = 24;
+  localparam RETIRE_BOUND = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -381,6 +381,7 @@ module tb_miss;
   bit e_took_credit[32];
   bit e_cmp_seen[32];
   bit e_cmp_done[32];
+  int e_cmp_done_at[32];
   bit e_released[32];
   logic [7:0] e_snp_sent[32];
   logic [7:0] e_vsnp_sent[32];
@@ -843,6 +844,7 @@ module tb_miss;
     e_took_credit[slot] = 1'b0;
     e_cmp_seen[slot] = 1'b0;
     e_cmp_done[slot] = 1'b0;
+    e_cmp_done_at[slot] = 0;
     e_released[slot] = 1'b0;
     e_snp_sent[slot] = '0;
     e_vsnp_sent[slot] = '0;
@@ -891,6 +893,17 @@ module tb_miss;
       default: dir = dir_word(d[2] | data, 8'h00, 1'b0, 0, 0);
     endcase
     return 1'b1;
+  endfunction
+
+  // another entry served ahead of this one at an arbiter or a lowest-index choice
+  function automatic bit entry_passed(int i);
+    if (u_mshr.u_ctl.want_cmp[i] && u_mshr.u_ctl.cmp_load && !u_mshr.u_ctl.cmp_grant[i]) return 1'b1;
+    if (u_mshr.u_ctl.want_take[i] && ms_gntd_take && !(u_mshr.u_ctl.take_fire && u_mshr.u_ctl.take_grant[i]))
+      return 1'b1;
+    if (u_mshr.u_ctl.want_dreq[i] && u_mshr.u_ctl.dreq_load && !u_mshr.u_ctl.dreq_grant[i]) return 1'b1;
+    if (u_mshr.u_ctl.want_gntn[i] && u_mshr.u_ctl.gntn_load && !u_mshr.u_ctl.gntn_grant[i]) return 1'b1;
+    if (u_mshr.u_ctl.want_rls[i] && !u_mshr.u_ctl.rls_grant[i]) return 1'b1;
+    return u_mshr.u_ctl.want_retire[i] && !u_mshr.u_ctl.retire_grant[i];
   endfunction
 
   // grant checks shared by the three grant paths
@@ -1461,22 +1474,7 @@ module tb_miss;
       tp_cmp_done_valid <= 1'b1;
       tp_cmp_done_idx   <= 6'(i);
       e_cmp_done[i] = 1'b1;
-    end
-
-    // waits imposed on entries that count against the retirement bound
-    for (int i = 0; i < 32; i++) begin
-      logic [14:0] dir;
-      bit a, b, stalled;
-      if (!e_valid[i]) continue;
-      stalled = 1'b0;
-      if (e_kind[i] == 0 && e_gdata[i] && !e_took_credit[i] && !e_gnt_issued[i] &&
-          (!tp_gntd_avail[e_src[i]] || (ms_gntd_take && int'(ms_gntd_dest) == e_src[i])))
-        stalled = 1'b1;
-      if (e_gnt[i] && !e_gnt_issued[i] && e_gdata[i] && !dt_ms_ready) stalled = 1'b1;
-      if (e_gnt[i] && !e_gnt_issued[i] && !e_gdata[i] && !tp_gntn_ready) stalled = 1'b1;
-      if (cmp_expected(i, dir, a, b) && !e_cmp_seen[i] && !tp_cmp_ready) stalled = 1'b1;
-      if (e_cmp_seen[i] && !e_cmp_done[i]) stalled = 1'b1;
-      if (stalled) e_wait[i]++;
+      e_cmp_done_at[i] = cycle + 1;
     end
 
     // retirement
@@ -1513,7 +1511,7 @@ module tb_miss;
                ));
         if (e_kind[i] != 2) begin
           int took;
-          took = cycle - e_last_fill[i] - e_wait[i];
+          took = cycle - e_last_fill[i] - 1 - e_wait[i];
           if (took > max_retire) max_retire = took;
           if (took > RETIRE_BOUND)
             fail($sformatf(
@@ -1529,6 +1527,25 @@ module tb_miss;
         entries_used--;
         retires++;
       end
+    end
+
+    // waits and passes the retirement bound leaves out
+    // A completion waits from the cycle its register is loaded to the cycle in which the unit
+    // sees its done pulse, one cycle after the pulse is driven here.
+    for (int i = 0; i < 32; i++) begin
+      logic [14:0] dir;
+      bit a, b, stalled;
+      if (!e_valid[i] || e_kind[i] == 2 || e_fill_beats[i] < 2 || cycle == e_last_fill[i]) continue;
+      stalled = entry_passed(i);
+      if (e_kind[i] == 0 && e_gdata[i] && !e_took_credit[i] && !e_gnt_issued[i] &&
+          (!tp_gntd_avail[e_src[i]] || (ms_gntd_take && int'(ms_gntd_dest) == e_src[i])))
+        stalled = 1'b1;
+      if (e_gnt[i] && !e_gnt_issued[i] && e_gdata[i] && !dt_ms_ready) stalled = 1'b1;
+      if (e_gnt[i] && !e_gnt_issued[i] && !e_gdata[i] && !tp_gntn_ready) stalled = 1'b1;
+      if (cmp_expected(i, dir, a, b) && !e_cmp_seen[i] && !tp_cmp_ready) stalled = 1'b1;
+      if (ms_cmp_valid && int'(ms_cmp_idx) == i) stalled = 1'b1;
+      if (e_cmp_seen[i] && (!e_cmp_done[i] || cycle <= e_cmp_done_at[i])) stalled = 1'b1;
+      if (stalled) e_wait[i]++;
     end
   endtask
 
