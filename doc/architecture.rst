@@ -455,12 +455,22 @@ because the completion word does not depend on the data. In an unloaded bank
 the completion write is in the array four cycles after the last R beat, and
 the entry retires in the cycle after that.
 
-Retirement bound: once the memory has returned the last beat of a fill, an
-entry retires within 24 counted cycles. A cycle is not counted when the entry
-waits for a fill buffer credit, a grant credit, the data array or the dataless
-grant lane, space in the completion write queue, or its completion in the
-queue. Nor is it counted when another entry is served ahead of it, which
-happens in these cases:
+Retirement bound: once the memory has returned the last beat of a fill at the
+unit's port, an entry retires within 6 counted cycles. Each counted cycle
+moves the entry on by one of these steps, and no more than six are left after
+the last beat:
+
+- the closing beat leaves the fill stage;
+- the completion is loaded into the completion register;
+- a grant credit is taken;
+- the grant is loaded into the array read or dataless grant register;
+- the grant is accepted by ``yl2_data`` or the dataless grant lane;
+- the writeback entry is released.
+
+A cycle is not counted when the entry waits for a grant credit, the data
+array or the dataless grant lane, space in the completion write queue, or its
+completion in the queue. Nor is it counted when another entry is served ahead
+of it, which happens in these cases:
 
 - the completion, credit take, array read or dataless grant arbiter chooses
   another entry while this one requests;
@@ -475,9 +485,16 @@ The fill stage's credit takes and the lowest-index choices have no such
 limit. The queue wait is at most 25 cycles and is asserted by the mshr
 checker. The bound and the limit of the four arbiters are proved for the
 shipped 33 entries, as described under Retirement bound in the verification
-document.
+document. The reuse of a read ID that follows from the bound is stated under
+Memory masters in the interface specification.
 
-No arbitration can keep the count at 24 once passes are counted. Completions
+The bound holds for entries that retire. A non-allocating read whose grant
+was not forwarded at its first beat, and a grant without data that has no
+credit, have no way out. The tag pipeline must hand such entries the
+requester's credit (``tp_alloc_credit_t3``). No proof or checker covers
+that yet, as the design review records.
+
+No arbitration could keep the count at 6 once passes are counted. Completions
 that pile up while the write queue refuses them leave one at a time when it
 accepts again, and the last of up to 32 waits one counted cycle for each
 completion ahead of it.

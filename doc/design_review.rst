@@ -222,7 +222,7 @@ issues.
      - None yet. In ``perf_stream`` the 16 write slots bound the dirty
        passes (listed).
      - ``perf_stream`` (known issue)
-   * - The retirement bound of 24 counted cycles does not count the cycles in
+   * - The retirement bound then stated as 24 counted cycles does not count the cycles in
        which the round-robin completion arbiter grants other entries. With
        an entry allocated in every cycle, an entry whose last fill beat has
        arrived waits 25 counted cycles (bounded formal check, step 32).
@@ -235,3 +235,53 @@ issues.
        fill stage's credit takes have no such limit, and none is stated.
      - ``mshr_retire:bound`` and ``mshr_retire:limits`` in ``make formal``,
        ``yl2_mshr_formal_sva``
+   * - The retirement bound is stated as 24 counted cycles, but the proof's
+       ranking shows that the count plus the steps left never exceeds 6, so a
+       regression of up to 18 cycles would pass and the ID-reuse rule of the
+       interface rests on a figure no derivation supports.
+     - medium
+     - The bound is the proved 6 counted cycles, one for each step after the
+       last fill beat. The proof, the checker and the miss entry testbench
+       check 6, and the interface's ID-reuse rule is derived from it.
+     - ``mshr_retire:bound`` in ``make formal``, ``yl2_mshr_formal_sva``,
+       miss entry testbench
+   * - The retirement bound is a safety property. An entry that never retires
+       satisfies it, and the ranking moves only on counted cycles. The
+       harness leaves ``tp_alloc_credit_t3`` free, so two entries that never
+       retire and are excused from the ranking are reachable in it: a
+       non-allocating read that did not forward its grant, and a grant
+       without data that has no credit.
+     - medium
+     - None yet. A bounded-response proof under explicit environment bounds
+       (``mshr_retire:live``), with ``tp_alloc_credit_t3`` assumed for those
+       kinds in the harness and asserted in ``yl2_tagpipe``.
+     - ``mshr_retire:live`` and an assertion in ``yl2_tagpipe_sva`` (neither
+       written)
+   * - The fill stage takes one grant credit per cycle and can spend it on
+       other destinations in exactly the cycles in which core 0's credit
+       returns. T0 then takes that credit for a new hit, so an entry whose fill
+       was written to the array waits for a core 0 credit for as long as core 0
+       returns credits, and every one of those cycles is an excused credit
+       wait.
+     - medium
+     - None yet. A destination's credit is masked from T0 while a miss entry
+       wants one for it.
+     - ``gnt_credit_steal`` (not written)
+   * - The grant without data of an Upgrade hit transaction can wait forever
+       behind T4 grants without data, since entry grants are muxed after them.
+       One-beat WriteUncached hits from sources 1 to 8 on lines that no L1
+       holds supply one in every cycle. Hit transactions and the maintenance
+       entry have no stated bound.
+     - medium
+     - None yet. T0 inserts a bubble once an entry's grant without data has
+       waited two cycles, and hit transactions get a bound counted from their
+       last snoop response.
+     - ``gntn_starve`` (not written)
+   * - The lowest-index release and retirement choices have no stated limit.
+       Starving an entry forever needs an allocation in almost every cycle,
+       each new entry being ready within about 29 cycles. That could not be
+       shown to be sustainable in the bank, but it is in the harness.
+     - low
+     - None yet. The limit is stated, or both choices use the round-robin
+       arbiter.
+     - ``mshr_retire:limits`` extended to both choices (not written)

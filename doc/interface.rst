@@ -234,12 +234,25 @@ line from memory while a write of that line is outstanding. ``rready`` is
 high whenever the bank is out of reset. The memory may return reads of
 different IDs in any order.
 
-A read ID is used again only after the miss that used it has retired. Once the
-last R beat of a read has been taken, that takes at most 49 cycles (24 cycles
-of the miss's own work and 25 in the completion write queue), plus the time
-its grant waits for a place in the requester's grant buffers and the time its
-fill and completion wait behind other misses for a fill buffer, the data array
-or space in the completion write queue.
+A read ID is used again only after the miss that used it has retired. The
+miss retires at most 34 cycles after the cycle in which the last R beat of its
+read is taken. The beat reaches the miss entries in the next cycle. Of the
+cycles between then and the retirement, at most 26 run from the cycle in
+which the completion write queue accepts the miss's completion to the cycle in
+which that write reaches the array, and at most 6 are counted cycles of the
+miss's own work (Retirement bound in the microarchitecture document). The
+following waits come on top:
+
+- the beat waits in the fill store for a fill buffer credit or for the fill
+  output;
+- the grant waits for a credit of the requester's grant buffers, for the data
+  array or for the dataless grant lane;
+- the completion waits for space in the completion write queue;
+- another miss is served first by the completion, credit take, array read or
+  dataless grant arbiter, each of which passes a waiting miss at most 32
+  times;
+- another miss takes the single grant credit of the cycle, or is released or
+  retired first by the lowest-index choice, for which no limit is stated.
 
 I/O port
 ~~~~~~~~

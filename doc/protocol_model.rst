@@ -335,13 +335,16 @@ Pipeline model:
 Open points
 -----------
 
-* The completion write queue drains only in cycles without a T4 write, and T0
-  stops only when the queue is full. Under a stream of hits that write at T4
-  every cycle, one completion can wait without bound while the queue is not
-  full, so its entry does not retire and the retirement bound of 24 cycles
-  does not hold. The models do not show this, because they check that every
-  request can complete, not that it must. Holding T0 for one cycle when the
-  queue head has waited a fixed number of cycles would bound it.
+* The completion write queue drains only in cycles without a T4 write. In
+  the models T0 stops only when the queue is full, so under a stream of hits
+  that write at T4 every cycle one completion can wait without bound while
+  the queue is not full. The models do not show this, because they check that
+  every request can complete, not that it must. The design stops T0 once the
+  queue head has waited four cycles behind T4 writes, which bounds the queue
+  wait at 25 cycles. The reuse of a read ID (Memory masters in the interface
+  specification) relies on that bound, on the 6 counted cycles of the
+  retirement bound and on the uncounted waits listed there, none of which the
+  models check.
 * The snoop buffer at the cport is in order, so a snoop held for an
   acknowledgement also holds the snoops behind it to other lines. This cannot
   deadlock, because grants and acknowledgements never wait for snoops (rule

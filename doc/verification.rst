@@ -38,10 +38,12 @@ load average of 19 to 21. Their processor time, yosys included, is given in
 parentheses: 113 CPU-seconds for the three together. A later ``make formal``
 run with two proofs at once, at a load average of 23 to 26, passed all 22
 proofs in 1,310 s of wall time and 860 CPU-seconds (674 user, 185 system).
-The two ``mshr_retire`` tasks were added after that run. They and
-``mshr_unique`` were measured with ``PROOFS='^mshr_(unique|retire)' JOBS=1
-dv/formal/run.sh`` at a load average of 14 to 16, in 157 s of wall time and
-116 CPU-seconds for the three, of which the two new tasks take 54.
+The two ``mshr_retire`` tasks were added after that run. With the bound at 6
+counted cycles they were measured with ``PROOFS='^mshr_retire' JOBS=2
+dv/formal/run.sh`` at a load average of 12 to 15, in 38 s of wall time and
+52 CPU-seconds for the pair. ``mshr_unique``, which shares their harness
+setup, passed after them with ``PROOFS='^mshr_unique' JOBS=1`` in 60 s of wall
+time and 42 CPU-seconds.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -100,19 +102,19 @@ dv/formal/run.sh`` at a load average of 14 to 16, in 157 s of wall time and
      - complete
      - 116 (49 CPU)
    * - ``mshr_retire:bound``
-     - a miss entry retires within 24 counted cycles of its last fill beat
+     - a miss entry retires within 6 counted cycles of its last fill beat
        (Retirement bound below)
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 47 (33 CPU)
+     - 38 (33 CPU)
    * - ``mshr_retire:limits``
      - the completion, credit take, array read and dataless grant arbiters
        each choose another entry at most 32 times while one entry requests
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 31 (21 CPU)
+     - 22 (17 CPU)
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -318,7 +320,7 @@ the numbers 0 to 8. Lines are tied to zero, since no line decides when an
 entry retires. Merges are left out, because from the last fill beat on a
 merge only counts one more requester and an adoption is refused. The maintenance entry is not followed, because it has no fill.
 
-The ``bound`` task proves that a retiring entry has counted at most 24
+The ``bound`` task proves that a retiring entry has counted at most 6
 cycles. The induction of depth 1 closes on helper assertions of three kinds.
 The first tie the chosen entry's read, fill beats and snoop to the harness's
 records of what was sent and answered. The second state design facts: the
@@ -328,14 +330,21 @@ register and has its fill. The last is the ranking that gives the bound.
 After the last beat, every counted cycle moves the entry one step on (the
 closing beat leaves the fill stage, the completion is loaded, a credit is
 taken, the grant is loaded, the grant is accepted, or the writeback is
-released), so the count plus the steps left never exceeds 6. An entry whose
-grant cannot leave (a read without allocation that did not forward at its
+released), so the count plus the steps left never exceeds 6, which gives the
+bound at retirement. An entry whose grant cannot leave (a read without allocation that did not forward at its
 first beat, or a grant without data and without a credit) never retires and
 is excused from the ranking. Every helper assertion that is a fact of the
 design is asserted for every entry in ``yl2_mshr_formal_sva``, the ranking
-included. The miss entry testbench keeps its own check of 24 cycles, in
-which cycles lost to other entries are counted, and its tests stay within
-it.
+included. The miss entry testbench checks the same 6 cycles on its own
+records. It counts from the cycle after the last fill beat to the cycle before
+retirement and leaves out the same waits, seen at the unit's ports, and the
+same passes, read from the arbiters' request and grant signals. A completion
+counts as waiting from the cycle in which its register is loaded to the cycle
+in which the unit sees its done pulse, as in the proof. Its tests reach at most
+2 counted cycles (``credit_wait`` and ``snoop_heavy``), so the figure of 6
+rests on the proof. With the figure lowered to 1 the testbench fails
+``snoop_heavy``, and with the figure lowered to 5 the induction of the
+``bound`` task no longer closes (``steps_bound_count``).
 
 The ``limits`` task proves, for the chosen entry and each round-robin arbiter
 (completion, credit take, array read and dataless grant), that the arbiter
