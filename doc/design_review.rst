@@ -222,8 +222,9 @@ issues.
      - None yet. In ``perf_stream`` the 16 write slots bound the dirty
        passes (listed).
      - ``perf_stream`` (known issue)
-   * - The retirement bound then stated as 24 counted cycles does not count the cycles in
-       which the round-robin completion arbiter grants other entries. With
+   * - The retirement bound, then 24 counted cycles, does not count the
+       cycles in which the round-robin completion arbiter grants other
+       entries. With
        an entry allocated in every cycle, an entry whose last fill beat has
        arrived waits 25 counted cycles (bounded formal check, step 32).
      - medium
