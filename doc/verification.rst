@@ -345,7 +345,7 @@ in which the unit sees its done pulse, as in the proof. Its tests reach at most
 rests on the proof. With the figure lowered to 1 the testbench fails
 ``snoop_heavy``, and with the figure lowered to 5 the induction of the
 ``bound`` task no longer closes (``steps_bound_count``). A bounded run by hand
-with the figure at 5 (smtbmc bitwuzla, depth 16, 190 s) found no retirement
+with the figure at 5 (smtbmc bitwuzla, depth 24, 828 s) found no retirement
 after 6 counted cycles, so whether the bound is reached is not known.
 
 The ``limits`` task proves, for the chosen entry and each round-robin arbiter
