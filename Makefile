@@ -124,7 +124,7 @@ COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_UNITS ?= $(UNIT_SCRIPTS)
 # Unit testbenches listed here run without coverage and add no data to the report.
-COVERAGE_PLAIN :=
+COVERAGE_PLAIN := dv/unit/model/run.sh
 COVERAGE_UNIT_DIRS := $(foreach script,$(COVERAGE_UNITS),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script)))))
 COVERAGE_DATA_DIRS := $(foreach script,$(filter-out $(COVERAGE_PLAIN),$(COVERAGE_UNITS)),$(COVERAGE_BUILD)/unit_$(notdir $(patsubst %/,%,$(dir $(script)))))
 

@@ -824,6 +824,45 @@ static void note_absent(line_t *entry, int word, word_t seen, uint8_t bytes, uin
   }
 }
 
+// An Atomic may lie ahead of a WriteUncached granted after it was issued whose mask covers every
+// byte the Atomic changed. Reads after that write cannot tell, so the word must only have held
+// the old value just before the write entered it.
+static int covered_by_later_write(const line_t *entry, int word, const op_t *atomic, word_t old,
+                                  word_t result) {
+  const word_state_t *state = &entry->words[word];
+  uint8_t changed = 0;
+
+  if (old.poison || result.poison) return 0;
+  for (int byte = 0; byte < 8; byte++)
+    if (((old.value ^ result.value) >> (8 * byte)) & 0xFF) changed |= (uint8_t)(1u << byte);
+
+  for (int i = 0; i < RECENT; i++) {
+    const recent_t *recent = &entry->recent[i];
+    const op_t *write = &recent->op;
+    uint64_t entered;
+    word_t after;
+    int held_before = 0;
+    int held_after = 0;
+    if (!write->used || write->opcode != OPC_WRITE_UNCACHED) continue;
+    if (recent->granted <= atomic->issued) continue;
+    if ((write->mask[word] & changed) != changed) continue;
+    entered = ((write->absorbed >> word) & 1) ? write->absorbed_at[word] : recent->granted;
+    if (entered <= atomic->issued) continue;
+
+    after = op_apply(write, word, old);
+    for (int k = 0; k < state->count; k++) {
+      const version_t *version = &state->history[k];
+      int live_at_entry = version->removed == NEVER || version->removed >= entered;
+      if (version->added < entered && live_at_entry && word_equal(version->word, old))
+        held_before = 1;
+      if (version->added <= entered && live_at_entry && word_equal(version->word, after))
+        held_after = 1;
+    }
+    if (held_before && held_after) return 1;
+  }
+  return 0;
+}
+
 // A granted Atomic enters its word as a read-modify-write that applies only where the word holds
 // the old value it returned. Writes still in flight that this old value shows are placed ahead
 // of it.
@@ -902,6 +941,12 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
       set_current(state, &result, 1);
       return;
     }
+  }
+
+  // its result was overwritten before any observation of the word, which keeps its values
+  if (covered_by_later_write(entry, word, atomic, old[word], result)) {
+    place_op(atomic, word);
+    return;
   }
 
   {
