@@ -79,6 +79,7 @@ typedef struct {
   uint64_t absorbed_at[WORDS];
   uint64_t entered;
   uint64_t not_before[WORDS];
+  int late;
 } op_t;
 
 // every value a word may hold now, and recent ones with their lifetimes. Writes
@@ -446,7 +447,7 @@ static int pending_ops(line_t *entry, int word, const op_t *self, op_t **out) {
   int count = 0;
   for (int i = 0; i < OPS; i++) {
     op_t *op = &entry->ops[i];
-    if (!op->used || op == self || !op_touches(op, word)) continue;
+    if (!op->used || op == self || op->late || !op_touches(op, word)) continue;
     if ((op->absorbed >> word) & 1) continue;
     out[count++] = op;
   }
@@ -498,8 +499,39 @@ static int reorder_observed(line_t *entry, int word, word_t seen);
 static int hidden_reachable(line_t *entry, int word, const word_t *bases, int base_count,
                             word_t target, uint8_t bytes, int absorb);
 
+// A line write is performed whole at one point. It lies after an observation that shows some
+// byte of it absent which no write since its issue and no other write in flight can have covered.
+static int shown_absent(const line_t *entry, const op_t *op, const word_t *seen) {
+  if (op->opcode != OPC_WRITE_UNCACHED) return 0;
+  for (int word = 0; word < WORDS; word++) {
+    const word_state_t *state = &entry->words[word];
+    uint8_t covered = 0;
+    uint8_t keep;
+    if (!op_touches(op, word) || ((op->absorbed >> word) & 1) || seen[word].poison) continue;
+    for (int k = 0; k < state->overwrite_count; k++) {
+      int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
+      if (state->overwrites[index].time < op->issued) break;
+      covered |= state->overwrites[index].mask;
+    }
+    for (int i = 0; i < OPS; i++) {
+      const op_t *other = &entry->ops[i];
+      if (other->used && other != op && !((other->absorbed >> word) & 1))
+        covered |= op_mask(other, word);
+    }
+    keep = op->mask[word] & (uint8_t)~covered;
+    for (int byte = 0; byte < 8; byte++)
+      if (((keep >> byte) & 1) && (((seen[word].value ^ op->data[word]) >> (8 * byte)) & 0xFF))
+        return 1;
+  }
+  return 0;
+}
+
 // the requester became a sharer, so the data is the latest in the line's order
 static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
+  // writes this observation shows absent are not searched for in any word
+  for (int i = 0; i < OPS; i++)
+    entry->ops[i].late = entry->ops[i].used && shown_absent(entry, &entry->ops[i], seen);
+
   for (int word = 0; word < WORDS; word++) {
     word_state_t *state = &entry->words[word];
     word_t bases[HISTORY];
@@ -547,7 +579,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
   // value and so placed nothing.
   for (int i = 0; i < OPS; i++) {
     op_t *op = &entry->ops[i];
-    if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op->absorbed) continue;
+    if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op->absorbed || op->late) continue;
     for (int word = 0; word < WORDS; word++)
       if (op_touches(op, word) && !((op->absorbed >> word) & 1) &&
           word_equal(op_apply(op, word, seen[word]), seen[word]))
@@ -556,6 +588,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
 
   // later writes must snoop this requester, so every write recorded so far came before
   for (int word = 0; word < WORDS; word++) note_absent(entry, word, seen[word], 0xFF, now);
+  for (int i = 0; i < OPS; i++) entry->ops[i].late = 0;
 }
 
 // A read that does not make the requester a sharer is looked up at one point T between its

@@ -78,11 +78,12 @@ static int reorder_reachable(line_t *entry, int word, const op_t *self, word_t t
     ops[count] = pending[i];
     entered[count++] = NEVER;
   }
-  for (int b = 0; b < state->base_count; b++)
-    if (order_search(state->group_base[b], word, ops, entered, count, 0, need,
-                     state->group_count + IO_ORDER_EXTRA, target,
-                     bytes, found))
-      return 1;
+  // fewest pending writes first, so an observation places no write it does not need
+  for (int extra = 0; extra <= IO_ORDER_EXTRA; extra++)
+    for (int b = 0; b < state->base_count; b++)
+      if (order_search(state->group_base[b], word, ops, entered, count, 0, need,
+                       state->group_count + extra, target, bytes, found))
+        return 1;
   return 0;
 }
 
@@ -144,7 +145,7 @@ static int hidden_reachable(line_t *entry, int word, const word_t *bases, int ba
     op_t *op = &entry->ops[slot];
     word_state_t *state = &entry->words[word];
     uint8_t hidden = 0;
-    if (!op->used || op->core != IO_SOURCE || !op_touches(op, word)) continue;
+    if (!op->used || op->core != IO_SOURCE || op->late || !op_touches(op, word)) continue;
     if ((op->absorbed >> word) & 1) continue;
     for (int k = 0; k < state->overwrite_count; k++) {
       int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;

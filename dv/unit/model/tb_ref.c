@@ -24,6 +24,7 @@ enum { AMO_SWAP, AMO_ADD };
 
 #define WORDS 8
 #define LINE 0x1fc1adull
+#define IO_LINE 0x20001d0ull
 
 typedef struct {
   uint64_t word[WORDS];
@@ -153,6 +154,85 @@ static void atomic_behind_write(const char *name, unsigned first_bytes, long lon
   expect(name, want_error);
 }
 
+static int io_open(const line_value_t *data, const svBitVecVal *mask) {
+  svBitVecVal bits[16];
+  to_bits(data, bits);
+  return yl2_io_write_open(IO_LINE, bits, mask);
+}
+
+// An I/O write to words 4 to 7 (AW at 100), a full-line I/O write (AW at 150, B at 400) that takes
+// a lower slot, and core 6's uncached write over words 4 and 5 granted at 220. A ReadShared of core
+// 2 granted at 270 sees the first I/O write under core 6's (torn 0) or the full-line write in words
+// 4 to 7 alone (torn 1), and one granted at 420 sees the full-line write whole (stale 0) or in words
+// 0 to 3 alone (stale 1).
+static void io_case(const char *name, int torn, int stale, int want_error) {
+  line_value_t early;
+  line_value_t first;
+  line_value_t full;
+  line_value_t core_data;
+  line_value_t seen;
+  line_value_t value = initial_line(IO_LINE);
+  svBitVecVal early_mask[2];
+  svBitVecVal first_mask[2];
+  svBitVecVal full_mask[2];
+  svBitVecVal core_mask[2];
+  int early_slot;
+  int first_slot;
+  int full_slot;
+
+  yl2_ref_init(1, 1);
+  for (int word = 0; word < WORDS; word++) {
+    early.word[word] = 0xDDDD0000DDDD0000ull | word;
+    first.word[word] = 0xAAAA0000AAAA0000ull | word;
+    full.word[word] = 0xBBBB0000BBBB0000ull | word;
+    core_data.word[word] = 0xCCCC0000CCCC0000ull | word;
+  }
+  word_mask(early_mask, 0x0F, -1, 0);
+  word_mask(first_mask, 0xF0, -1, 0);
+  word_mask(full_mask, 0xFF, -1, 0);
+  word_mask(core_mask, 0, 4, 0x0F);
+  core_mask[1] |= 0x0F00;
+
+  at(50);
+  early_slot = io_open(&early, early_mask);
+  at(100);
+  first_slot = io_open(&first, first_mask);
+  at(120);
+  yl2_io_write_commit(IO_LINE, early_slot);
+  apply_write(&value, &early, early_mask);
+  at(150);
+  full_slot = io_open(&full, full_mask);
+  at(200);
+  issue(6, WRITE_UNCACHED, IO_LINE << 6, &core_data, core_mask, 0, 0);
+  at(220);
+  grant(6, IO_LINE, WRITE_UNCACHED, GNT_I, NULL);
+
+  apply_write(&value, &first, first_mask);
+  apply_write(&value, &core_data, core_mask);
+  seen = value;
+  if (torn)
+    for (int word = 4; word < WORDS; word++) seen.word[word] = full.word[word];
+  at(250);
+  issue(2, READ_SHARED, IO_LINE << 6, NULL, NULL, 0, 0);
+  at(270);
+  grant(2, IO_LINE, READ_SHARED, GNT_E, &seen);
+  at(290);
+  yl2_ref_snoop(2, IO_LINE, 0, 0, 0);
+
+  at(300);
+  yl2_io_write_commit(IO_LINE, first_slot);
+  at(400);
+  yl2_io_write_commit(IO_LINE, full_slot);
+  seen = full;
+  if (stale)
+    for (int word = 4; word < WORDS; word++) seen.word[word] = value.word[word];
+  at(410);
+  issue(2, READ_SHARED, IO_LINE << 6, NULL, NULL, 0, 0);
+  at(420);
+  grant(2, IO_LINE, READ_SHARED, GNT_E, &seen);
+  expect(name, want_error);
+}
+
 int main(void) {
   // allowed: the Atomic is looked up ahead of a write that covers what it changed
   atomic_behind_write("atomic_before_covering_write", 0, 0, 0xFF, 758, 0, 0);
@@ -164,6 +244,13 @@ int main(void) {
   atomic_behind_write("atomic_misses_write_before_issue", 0, 0, 0xFF, 690, 0, 1);
   atomic_behind_write("atomic_result_lost_under_half", 0, 0, 0xF0, 758, 0, 1);
   atomic_behind_write("atomic_misses_first_write", 0xF0, 690, 0xFF, 758, 2, 1);
+
+  // allowed: a full-line I/O write performed after a read that saw the line without it
+  io_case("io_write_after_read", 0, 0, 0);
+
+  // forbidden: one line write seen in some words and not others, or lost in some words
+  io_case("io_write_torn_at_read", 1, 0, 1);
+  io_case("io_write_lost_in_half", 0, 1, 1);
 
   return failures != 0;
 }
