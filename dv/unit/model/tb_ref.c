@@ -160,12 +160,12 @@ static int io_open(const line_value_t *data, const svBitVecVal *mask) {
   return yl2_io_write_open(IO_LINE, bits, mask);
 }
 
-// An I/O write to words 4 to 7 (AW at 100), a full-line I/O write (AW at 150, B at 400) that takes
+// An I/O write to words 4 to 7 or to the whole line (AW at 100), a full-line I/O write (AW at 150, B at 400) that takes
 // a lower slot, and core 6's uncached write over words 4 and 5 granted at 220. A ReadShared of core
 // 2 granted at 270 sees the first I/O write under core 6's (torn 0) or the full-line write in words
 // 4 to 7 alone (torn 1), and one granted at 420 sees the full-line write whole (stale 0) or in words
 // 0 to 3 alone (stale 1).
-static void io_case(const char *name, int torn, int stale, int want_error) {
+static void io_case(const char *name, unsigned first_words, int torn, int stale, int want_error) {
   line_value_t early;
   line_value_t first;
   line_value_t full;
@@ -188,7 +188,7 @@ static void io_case(const char *name, int torn, int stale, int want_error) {
     core_data.word[word] = 0xCCCC0000CCCC0000ull | word;
   }
   word_mask(early_mask, 0x0F, -1, 0);
-  word_mask(first_mask, 0xF0, -1, 0);
+  word_mask(first_mask, first_words, -1, 0);
   word_mask(full_mask, 0xFF, -1, 0);
   word_mask(core_mask, 0, 4, 0x0F);
   core_mask[1] |= 0x0F00;
@@ -246,11 +246,13 @@ int main(void) {
   atomic_behind_write("atomic_misses_first_write", 0xF0, 690, 0xFF, 758, 2, 1);
 
   // allowed: a full-line I/O write performed after a read that saw the line without it
-  io_case("io_write_after_read", 0, 0, 0);
+  io_case("io_write_after_read", 0xF0, 0, 0, 0);
+  io_case("io_write_after_read_full", 0xFF, 0, 0, 0);
 
   // forbidden: one line write seen in some words and not others, or lost in some words
-  io_case("io_write_torn_at_read", 1, 0, 1);
-  io_case("io_write_lost_in_half", 0, 1, 1);
+  io_case("io_write_torn_at_read", 0xF0, 1, 0, 1);
+  io_case("io_write_lost_in_half", 0xF0, 0, 1, 1);
+  io_case("io_write_lost_in_half_full", 0xFF, 0, 1, 1);
 
   return failures != 0;
 }
