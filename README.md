@@ -355,7 +355,10 @@ Weaknesses found and not yet fixed:
   table or `PREF_CTRL`, so it allows more lines than the prefetcher can issue.
 - The reference model places up to three writes in flight ahead of an Atomic
   when no order fits otherwise, and places an Atomic ahead of a write granted
-  before it only when that one write covers every byte the Atomic changed. In a standalone check of the model on random
+  before it only when that one write covers every byte the Atomic changed.
+  A grant of S or E that shows two writes in flight in opposite orders in
+  different words of the line, each order hiding the other write, is not
+  detected. In a standalone check of the model on random
   legal histories, about 1 in 400 histories of eight overlapping operations
   was failed falsely.
 - `wb_b_error` relies on the memory model storing the data of a write answered
