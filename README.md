@@ -204,6 +204,27 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 2 of 112):
   its memory error hold empties in every cycle in which no fatal tag or state
   error and no data error waits, so memory errors alone cannot lose an error,
   and the test does not reach the case. The test is kept as it is.
+- `cover_error_meet`: reads of lines with an uncorrectable word in each beat
+  run beside fills answered with read errors in bank 0. The first error was
+  logged with its way, beat, set and syndrome and kept with the overflow bit,
+  and 14 errors were lost, which hits the lost-error cover point. The last run
+  failed at cycle 1358 on a check that two errors are logged in a round with
+  clears of the log. That check was changed to one logged error, which is
+  what the Error log section of the interface specification supports, and has
+  not been run since.
+- `cover_write_order_forward`: 300 cycles after flush-all starts with the
+  memory of bank 0 closed, 20 of its 32 dirty lines are still present, so the
+  forwards that should hold the writeback buffer's read port never start. The
+  300-cycle wait is the test's own figure, not the specification's.
+
+Failing runs of the soak list (`dv/tests/soak.txt`, outside CI, also in
+`dv/tests/known_issues.txt`): `io_random` at 128 sets with seeds 201 and 204,
+`io_random_small` at 128 sets with seed 201 and at 32 sets with seed 301. In
+each an I/O read returns a line that fits a legal order of the line's writes,
+and the reference model's I/O read check reports data outside its window
+because it orders writes by the arrival of their grant or B response. They
+were found before the reference model's ordering fixes of this landing and
+have not been run with them.
 
 Targets and features not yet met:
 
@@ -292,15 +313,16 @@ Targets and features not yet met:
   not traced. `yl2_bank_cov` and `yl2_tagpipe_cov` take the bank number as
   a parameter, because Verilator 5.052 drops the covergroup samples of all but
   one instance of a module specialization.
-- Formal: every proof of `make formal` is complete, the I/O port's grant
-  buffers included. The retirement bound of the miss entries is not proved,
-  and a bounded check (abc bmc3, `dv/formal/trial/mshr_retire.sby`, not in CI)
-  finds it exceeded at step 32. An entry whose fill has ended is passed over by
-  the round-robin completion arbiter while a new entry is allocated in every
-  cycle, and it retires after 25 counted cycles against the bound of 24. The
-  bound does not name that wait (`doc/verification.rst`, Retirement bound), and
-  `yl2_mshr_formal_sva` still checks the bound as stated. No test has reached
-  the case.
+- Formal: every proof of `make formal` is complete. `mshr_retire:bound`
+  proves the retirement bound of the miss entries at 6 counted cycles after
+  the last fill beat, and `yl2_mshr_formal_sva` and the miss entry testbench
+  check the same figure (its tests reach 2). The bound now names as a wait
+  the cycles in which another entry is served first, and `mshr_retire:limits`
+  proves that each of the four round-robin arbiters passes a requesting entry
+  at most 32 times. The proof is a safety property: an entry that never
+  retires satisfies it, and two such entries are reachable in its harness. The
+  fill stage's credit takes and the lowest-index release and retirement
+  choices have no stated limit (`doc/design_review.rst`).
 - Mutants: every row runs in `make mutants`. m37, m43 and m44 moved to the
   fabric testbench, whose build without the prefetcher and whose register map
   case kill them, so m38 is the one row that builds the whole block. Rows m45
@@ -335,20 +357,35 @@ Weaknesses found and not yet fixed:
   with six proofs at once. The miss entry line proof, which hit its limit
   there as a bounded run, is now an induction of about 50 CPU-seconds.
 
-- Design review, open rows (`doc/design_review.rst`): no directed case puts a
-  B response between the two beats of a read forwarded from a writeback line;
-  back-to-back maintenance operations take the service lookups first, so the
-  scrub rate is not kept at the minimum interval then (stated in the interface
-  specification, no test); the bank monitor does not print the cycles in
-  which the completion write queue holds T0.
+- Design review, open rows found by a review of the restated retirement
+  bound (`doc/design_review.rst`), each with no fix yet:
+  - a miss entry whose fill was written to the array can wait for a grant
+    credit of its core without limit, because in the cycles in which the
+    core returns a credit the fill stage takes the cycle's one credit take for
+    another destination and T0 then takes the returned credit for a new hit
+    (proposed test `gnt_credit_steal`);
+  - the grant without data of an Upgrade hit transaction can wait without
+    limit behind the T4 grants of a stream of one-beat WriteUncached hits,
+    and hit transactions and the maintenance entry have no stated bound
+    (proposed test `gntn_starve`);
+  - the retirement proof shows safety, not progress (see the formal item).
+- The bank monitor does not print the cycles in which the completion write
+  queue holds T0.
+- Gaps in what the random tests reach, found by reading the stimulus against
+  the specification, not measured: `random` never evicts from the L2 at 512
+  or 128 sets (its 128 lines spread over many sets), so victims and
+  writebacks under traffic come only from `random_small`; the random tests
+  never issue a prefetch, never send a full-line WriteUncached, inject no
+  memory errors and use no scrub or maintenance; the reference model does not
+  check the S or E state of a ReadShared grant or the kind and targets of a
+  snoop; inclusion is checked in one direction and only at idle points (every
+  8,000 cycles); no random test uses tag bits beyond about bit 17.
 - The completion write bound of 25 cycles is a hand count, asserted in
-  simulation but not proved, and the retirement bound is exceeded in a bounded
-  formal check (see the formal item above). A fill can wait for a fill buffer
-  credit, so the retirement bound excludes that wait.
+  simulation but not proved. A fill can wait for a fill buffer credit before
+  it reaches the miss entries, and the read ID reuse rule of the interface
+  specification lists that wait beside the 6 counted cycles.
 - The input queue's arrival order keeps one bit per pair of slots, which
-  matches the full age matrix only while a slot is taken under credit. A
-  request header whose source field names no source (a protocol violation)
-  also reads past the end of the slot occupancy vector in the input queue.
+  matches the full age matrix only while a slot is taken under credit.
 - The eviction checker bounds the time from an eviction holding its bank's
   credit to the crossbar (21 cycles). No end-to-end bound from acceptance to
   grant is stated or asserted.
