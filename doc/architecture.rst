@@ -506,6 +506,12 @@ order, one beat per cycle, into a W queue of four places. Space in the W queue
 is reserved before the read, so the W channel can take a beat in every cycle.
 When the order queue is empty, the first beat is read in the cycle of the AW.
 A read forwarded from the buffer takes the RAM read port before the W beats.
+A forward reads its two beats in consecutive cycles, except that it waits in a
+cycle whose fill output is taken by an R beat or a stored second beat, and the
+next forward can start only in the cycle after the second beat has been read.
+The port is left to the W beats in at least one cycle of every three, and a W
+beat with a free place in the W queue waits at most two cycles for it, however
+many forwards are queued.
 A slot is freed when its B response arrives, so at most 16 writes are
 outstanding.
 The line entry is freed with it, except while a read is being forwarded from
@@ -541,6 +547,15 @@ waits, then the second beat of a stored line, then a beat forwarded from the
 writeback buffer, then the first beat of a stored line that waits for a credit
 (round robin over the IDs). The first beat of a line always leaves before its
 second, and a forwarded line also takes a credit.
+
+A forward does not start while a stored first beat waits for a credit, and
+neither does an R beat that begins a line, so a freed credit goes to the
+stored lines first. While stored first beats wait, the only lines that can
+hold the output are those that held credits when the wait began, for two
+cycles if a forward is under way and for one cycle, its second beat, if not.
+Since at most three of them remain once a credit is free, one of the waiting
+first beats leaves within four cycles with a free credit, and the waiting
+lines are served in round-robin order.
 
 I/O port
 --------

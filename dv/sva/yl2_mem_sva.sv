@@ -47,6 +47,9 @@ module yl2_mem_sva #(
     input logic [        2:0] credits_q,
     input logic [(1<<ID_W)-1:0] held0,
     input logic [(1<<ID_W)-1:0] held1,
+    input logic [(1<<ID_W)-1:0] released,
+    input logic               store_first,
+    input logic               w_space,
     input logic               fwd_out_q,
     input logic               w_inflight_q,
     input logic [        2:0] w_count,
@@ -191,6 +194,27 @@ module yl2_mem_sva #(
       if (w_read && w_beat_q) void'(aw_order.pop_front());
     end
   end
+
+  // bounded waits under a stream of forwards
+  int unsigned w_port_wait;
+  int unsigned stored_first_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_port_wait <= 0;
+      stored_first_wait <= 0;
+    end else begin
+      if ((w_order_valid || wr_start) && w_space && !w_read) w_port_wait <= w_port_wait + 1;
+      else w_port_wait <= 0;
+      if (!(|(held0 & ~released)) || store_first) stored_first_wait <= 0;
+      else if (credits_q != 0) stored_first_wait <= stored_first_wait + 1;
+    end
+  end
+
+  w_read_port_bound :
+  assert property (w_port_wait <= 2);
+  stored_first_credit_bound :
+  assert property (stored_first_wait <= 4);
 
   no_read_past_write :
   assert property (ar_push |-> !line_write_open(rq_line, -1));

@@ -81,6 +81,17 @@ module tb_mem;
   logic rvalid;
   logic rready;
 
+  // fill buffers of yl2_data freed a set number of cycles after the last beat
+  int credit_delay;
+  bit [63:0] fill_last_history;
+  logic [1:0] fill_free;
+  wire fill_last = mm_fill_valid && mm_fill_beat;
+  assign fill_free = {1'b0, credit_delay == 0 ? fill_last : fill_last_history[credit_delay-1]};
+
+  always @(posedge clk) begin
+    fill_last_history <= {fill_last_history[62:0], fill_last};
+  end
+
   yl2_mem u_mem (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -89,7 +100,7 @@ module tb_mem;
       .mm_wb_free_idx     (mm_wb_free_idx),
       .mm_wb_freed        (mm_wb_freed),
       .mm_wb_freed_idx    (),
-      .dt_fill_free       ({1'b0, mm_fill_valid && mm_fill_beat}),
+      .dt_fill_free       (fill_free),
       .tp_wb_alloc_t3     (tp_wb_alloc_t3),
       .tp_wb_line_t3      (tp_wb_line_t3),
       .tp_wb_array_t3     (tp_wb_array_t3),
@@ -239,6 +250,7 @@ module tb_mem;
   int data_percent;
   bit traffic_on;
   bit plain_writebacks;
+  int flood_percent;
 
   // counts
   int fills;
@@ -262,6 +274,16 @@ module tb_mem;
   int w_burst_first;
   int w_burst_last;
   int w_burst_cycle;
+
+  // waits for the buffer read port and for a fill credit under a forward flood
+  bit wait_watch;
+  int w_wait;
+  int w_wait_max;
+  int w_reads_seen;
+  int store_wait;
+  int store_wait_max;
+  int store_firsts_seen;
+  int forward_cycles;
 
   task automatic fail(string what);
     errors++;
@@ -504,6 +526,15 @@ module tb_mem;
         if (traffic_on && $urandom_range(99) < read_percent) begin
           automatic int index = $urandom_range(POOL - 1);
           automatic int id = $urandom_range(READ_IDS - 1);
+          if ($urandom_range(99) < flood_percent) begin
+            automatic int held[$];
+            for (int i = 0; i < POOL; i++) begin
+              automatic bit in_buffer = 0;
+              foreach (entries[e]) if (entries[e].busy && entries[e].line == pool[i]) in_buffer = 1;
+              if (in_buffer && !line_reading[i] && line_settled(i)) held.push_back(i);
+            end
+            if (held.size() > 0) index = held[$urandom_range(held.size()-1)];
+          end
           for (int step = 0; step < READ_IDS && read_open[id]; step++) id = (id + 1) % READ_IDS;
           if (!line_reading[index] && !read_open[id] && line_settled(index)) begin
             ms_rd_valid <= 1;
@@ -539,6 +570,24 @@ module tb_mem;
         if (w_burst_beats == w_burst_target) w_burst_last = w_burst_cycle;
       end
       w_burst_cycle++;
+    end
+  end
+
+  // A W beat with a free W queue place waits for the read port at most two cycles in a row.
+  // Some stored first beat leaves within four cycles with a free credit, counted since the
+  // last one left.
+  always @(posedge clk) begin
+    if (rst_n && wait_watch) begin
+      if ((u_mem.w_order_valid || u_mem.wr_start) && u_mem.w_space && !u_mem.w_read) w_wait++;
+      else w_wait = 0;
+      if (w_wait > w_wait_max) w_wait_max = w_wait;
+      if (u_mem.w_read) w_reads_seen++;
+
+      if ((u_mem.held0 & ~u_mem.released) == 0 || u_mem.store_first) store_wait = 0;
+      else if (u_mem.credits_q != 0) store_wait++;
+      if (store_wait > store_wait_max) store_wait_max = store_wait;
+      if (u_mem.store_first) store_firsts_seen++;
+      if (u_mem.rq_valid && u_mem.forward) forward_cycles++;
     end
   end
 
@@ -585,6 +634,9 @@ module tb_mem;
     errors = 0;
     traffic_on = 0;
     plain_writebacks = 0;
+    flood_percent = 0;
+    credit_delay = 0;
+    wait_watch = 0;
     alloc_percent = 20;
     read_percent = 30;
     data_percent = 40;
@@ -669,6 +721,71 @@ module tb_mem;
     if (u_slave.errors_sent.size() != 0) fail("error events missing");
     if (read_errors_seen == 0 || write_errors_seen == 0) fail("no error events seen");
     if (reads_after_b_error == 0) fail("no read of a line whose writeback had a B error");
+
+    // A read of a line held in the buffer waits to be forwarded in nearly every cycle, while
+    // writebacks wait for the buffer read port and R beats wait in the fill store for credits
+    // that come back late.
+    begin
+      automatic int writes_before = u_slave.writes_done;
+      automatic int reads_before = reads_done;
+      automatic int forwards_before = forwards;
+      drain();
+      run_cycles(70);
+      credit_delay = 8;
+      flood_percent = 85;
+      u_slave.write_latency_min = 150;
+      u_slave.write_latency_max = 250;
+      u_slave.ready_percent = 100;
+      u_slave.r_gap_percent = 0;
+      u_slave.read_latency_min = 10;
+      u_slave.read_latency_max = 20;
+      plain_writebacks = 1;
+      alloc_percent = 30;
+      data_percent = 80;
+      read_percent = 100;
+      traffic_on = 1;
+      w_wait_max = 0;
+      store_wait_max = 0;
+      w_reads_seen = 0;
+      store_firsts_seen = 0;
+      forward_cycles = 0;
+      wait_watch = 1;
+      run_cycles(4000);
+      wait_watch = 0;
+      drain();
+      run_cycles(70);
+      credit_delay = 0;
+      $display(
+          "tb_mem: forward flood, %0d forwarded, %0d reads, %0d writes, W read waited %0d cycles at most, stored first beat %0d, %0d cycles with a forward waiting, %0d W reads, %0d stored lines",
+          forwards - forwards_before, reads_done - reads_before,
+          u_slave.writes_done - writes_before, w_wait_max, store_wait_max, forward_cycles,
+          w_reads_seen, store_firsts_seen);
+      if (w_wait_max > 2)
+        fail($sformatf("a W beat waited %0d cycles for the buffer read port", w_wait_max));
+      if (store_wait_max > 4)
+        fail($sformatf("a stored first beat waited %0d cycles with a free credit", store_wait_max));
+      if (forwards - forwards_before < 500 || forward_cycles < 3000 || w_reads_seen < 200 ||
+          store_firsts_seen < 30)
+        fail($sformatf(
+             "forward flood reached too little: %0d forwards, %0d cycles, %0d W reads, %0d stored lines",
+             forwards - forwards_before,
+             forward_cycles,
+             w_reads_seen,
+             store_firsts_seen
+             ));
+      u_slave.write_latency_min = 5;
+      u_slave.write_latency_max = 30;
+      u_slave.ready_percent = 80;
+      u_slave.read_latency_min = 20;
+      u_slave.read_latency_max = 60;
+      u_slave.r_gap_percent = 20;
+      plain_writebacks = 0;
+      flood_percent = 0;
+      alloc_percent = 20;
+      data_percent = 40;
+      read_percent = 30;
+      check_memory();
+    end
 
     // reset with traffic in flight, then carry on
     traffic_on = 1;
