@@ -151,6 +151,19 @@ issues.
        read its second beat (the RTL already held it, the plan now says so).
      - the mem testbench forwards 436 reads between the last W beat and B;
        no directed case puts B between the two forwarded beats (listed)
+   * - A stream of reads forwarded from the writeback buffer, each taking the
+       buffer read port before the W beats and the fill output before a stored
+       first beat, keeps the buffered lines from being written and every later
+       fill of the bank behind the stored first beat.
+     - high
+     - None needed in the RTL, which does not starve. A forward holds the read
+       port for at most two cycles and the next one starts a cycle later, and
+       no forward or new line takes a credit while a stored first beat waits.
+       The microarchitecture gave only the priority order and now states both
+       rules with their bounds. Copies of the RTL with back-to-back forwards,
+       or with forwards ahead of stored lines, fail the covering case.
+     - the forward flood case of the mem testbench, ``w_read_port_bound`` and
+       ``stored_first_credit_bound`` in every run
    * - Back-to-back maintenance operations take the service lookups first, so
        the scrub gets about one lookup in 16 to 20 cycles and loses ticks at
        the minimum interval, against its stated share.
