@@ -548,9 +548,9 @@ writeback buffer, then the first beat of a stored line that waits for a credit
 (round robin over the IDs). The first beat of a line always leaves before its
 second, and a forwarded line also takes a credit.
 
-A forward does not start while a stored first beat waits for a credit, and
-neither does an R beat that begins a line, so a freed credit goes to the
-stored lines first. While stored first beats wait, the only lines that can
+A forward does not start while a stored first beat waits for a credit, and an
+R beat that begins a line does not pass it either, so a freed credit goes to
+the stored lines first. While stored first beats wait, the only lines that can
 hold the output are those that held credits when the wait began, for two
 cycles if a forward is under way and for one cycle, its second beat, if not.
 Since at most three of them remain once a credit is free, one of the waiting
