@@ -765,9 +765,7 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - flush-all moves 32 dirty lines of bank 0 into the writeback buffer
        while its memory is closed, and every core then reads four of them
        with ReadUncached. The memory opens once the forwards run, so the 16
-       AWs meet the forwards at the buffer's read port. With ``+wo_scheme=1``
-       the AWs are taken first with the W channel closed, and four W beats
-       are let through (write latency of one cycle) once the forwards run.
+       AWs meet the forwards at the buffer's read port.
      - every ReadUncached granted once, flush-all done, memory afterwards,
        the peak and full cycles of the W order queue printed (fails, listed:
        20 of the 32 lines are still present 300 cycles into the flush)
@@ -784,7 +782,7 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        syndrome and the overflow bit, ``IRQ_STATUS`` bits 0, 2 and 4, the
        read hit, miss and data error counts, poisoned grants, after every
        clear a logged error of the round and no overflow bit without one, and
-       an error lost at least once (listed, see the known issues)
+       an error lost at least once
 
 A register field is covered by a write of a nonzero value to it (read-write,
 write-only and write-one-to-clear fields) or by a read that returns it nonzero

@@ -80,7 +80,7 @@ protocol models `doc/protocol_model.rst` and the design review
 `.ci/run` installs the packages it needs and runs `make lint` first. It then
 runs `make coverage`, which is `make test` with coverage on, then `make formal`
 with as many proofs at once as there are cores, and `make mutants` last, with
-`make elab` beside it at a lower priority.
+`make elab` beside it.
 It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 yices, bitwuzla and boolector, Icarus Verilog, ccache and a C compiler.
 Every Verilator C++ compile goes through ccache, whose cache is kept in
@@ -94,7 +94,8 @@ top-level suite builds four configurations (the default build and the build
 with all four options left out, each at 512 and at 32 sets) once each. The
 128-set runs are in `dv/tests/soak.txt`.
 The code that runs every cycle is compiled at `-O1` and the code that runs
-once at `-O0`. The tests and the L1 model are static class methods, so
+once at `-O0`. The pieces of Verilator's symbol table are compiled as one
+file. The tests and the L1 model are static class methods, so
 Verilator compiles each of them once instead of inlining it at every call.
 
 ## Measured results
@@ -185,7 +186,7 @@ feature not yet complete and every weakness found and not yet fixed.
 `dv/tests/known_issues.txt` holds the failing top-level runs (test,
 configuration and seed), which do not fail `make test`.
 
-Failing top-level runs (listed in `dv/tests/known_issues.txt`, 2 of 112):
+Failing top-level runs (listed in `dv/tests/known_issues.txt`, 3 of 117):
 
 - `perf_stream`: the streaming target is missed, at 56.6% to 57.3% R busy
   per bank with writebacks 54.6% of reads. The dirty victims of this stream
@@ -204,14 +205,6 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 2 of 112):
   its memory error hold empties in every cycle in which no fatal tag or state
   error and no data error waits, so memory errors alone cannot lose an error,
   and the test does not reach the case. The test is kept as it is.
-- `cover_error_meet`: reads of lines with an uncorrectable word in each beat
-  run beside fills answered with read errors in bank 0. The first error was
-  logged with its way, beat, set and syndrome and kept with the overflow bit,
-  and 14 errors were lost, which hits the lost-error cover point. The last run
-  failed at cycle 1358 on a check that two errors are logged in a round with
-  clears of the log. That check was changed to one logged error, which is
-  what the Error log section of the interface specification supports, and has
-  not been run since.
 - `cover_write_order_forward`: 300 cycles after flush-all starts with the
   memory of bank 0 closed, 20 of its 32 dirty lines are still present, so the
   forwards that should hold the writeback buffer's read port never start. The
