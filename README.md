@@ -111,9 +111,9 @@ Verilator compiles each of them once instead of inlining it at every call.
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.2% (3,294 of 3,322 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 820 of 823 points and bins (99.6%), 52 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 22 proofs pass, all complete, in 78 s with eight at once in `.ci/run` (534 CPU-seconds); `mshr_unique`, `iop_read_order` and `iop_gnt` take 113 CPU-seconds together (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 28 minutes 45 seconds, with a layout holding two of the eight cores (lint 48 s, coverage 928 s, formal 78 s, mutants 566 s with elab beside it), 10,297 CPU-seconds in all | `.ci/run` |
+| cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
+| formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete, in 129 s with eight at once in `.ci/run` (677 CPU-seconds), the retirement bound (`mshr_retire`) included (`doc/verification.rst`) | `make formal` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 41 minutes 23 seconds while layouts held most of the memory (lint 52 s, coverage 1,513 s, formal 129 s, mutants 787 s with elab beside it), 12,357 CPU-seconds in all; 28 minutes 45 seconds and 10,297 CPU-seconds in the landing before | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
@@ -135,19 +135,32 @@ as their sub-units:
 Not routed (cells after the synthesis step):
 
 - `yl2_dir` (27,418) and `yl2_mem` (31,306): layouts started, not finished.
-- `yl2_data_sub` (20,639, one layout for its four instances): not laid out.
+- `yl2_data_sub` (20,639, one layout for its four instances).
 - In `yl2_tagpipe_inq` (42,451 as one unit), `yl2_tagpipe_age` (8,864),
-  `yl2_tagpipe_pay` (8,696) and `yl2_tagpipe_slot` (21,836): not laid out.
+  `yl2_tagpipe_pay` (8,696) and `yl2_tagpipe_slot` (21,836).
 - In `yl2_data`, `yl2_ram_sp` (1,018, the data array of a sub-bank),
   `yl2_data_ctl` (11,634) and `yl2_data_lbuf` (11,940, 64 bits of the line
-  buffers): not laid out. `yl2_ram_sp` and `yl2_data_lbuf` have four
-  instances each.
+  buffers). `yl2_ram_sp` and `yl2_data_lbuf` have four instances each.
 - The sub-units of `yl2_mshr` (61,505 as one unit): `yl2_mshr_cam` (5,623),
   `yl2_mshr_ctl` (8,971), `yl2_mshr_gnt` (14,203) and `yl2_mshr_line`
-  (15,993, one layout for its two instances), not laid out. `yl2_mshr` holds
-  only their instances.
+  (15,993, one layout for its two instances). `yl2_mshr` holds only their
+  instances.
 - `yl2_tagpipe_stage` (20,541), the logic of `yl2_tagpipe` outside its other
-  sub-units: not laid out. `yl2_tagpipe` holds only instances.
+  sub-units. `yl2_tagpipe` holds only instances. Its 4,633 ports need a
+  perimeter of 445 micrometres, so it is laid out at 25% utilization.
+
+Layouts started on this RTL, on a machine shared with test runs, stood as
+follows at this commit:
+
+| unit | how far | what stopped it |
+|---|---|---|
+| `yl2_dir` (continued from global routing, same RTL) | detailed routing, 30% of the first pass with 1,319 violations after 61 minutes | out-of-memory killer at 8.9 GB; a third start was stopped to free memory for a CI run |
+| `yl2_ram_sp` (continued from global routing, same RTL) | first pass of detailed routing done with 89 violations, after 99 minutes | out-of-memory killer at 10.3 GB |
+| `yl2_tagpipe_slot` | detailed routing, 40% of the first pass with 1,685 violations | out-of-memory killer at 7.0 GB |
+| `yl2_tagpipe_stage` | pin placement at 40% utilization; at 25% in detailed routing | running |
+| `yl2_data_sub` | detailed routing, 40% of the first pass with 1,459 violations | running |
+| `yl2_mem`, `yl2_mshr_line` | global routing | running |
+| `yl2_mshr_cam` | detailed routing | running |
 
 With the RTL at 128 sets, `random`, `random_small`, `flush_idle` and
 `flush_traffic` passed once each (seed 1, `LIST=dv/tests/soak.txt`); they are
@@ -289,16 +302,19 @@ Targets and features not yet met:
   to free memory for a CI run. That of `yl2_mem` had not finished. The first
   layout of `yl2_tagpipe_dec` stopped at pin placement (2,478 ports around a
   core of 197 micrometres perimeter) and the second, at 20% utilization, was
-  routed. `yl2_data_sub` was not laid out.
+  routed. The layouts started on this RTL are in the table above.
   `yl2_tagpipe`, `yl2_tagpipe_inq`, `yl2_data` and `yl2_mshr` hold instances
   only, and none of their sub-units (the largest has 21,836 cells) apart from
   `yl2_tagpipe_svc` and `yl2_tagpipe_dec` has been laid out.
-- Coverage: 3 of the 823 cover points and bins of `dv/cov` that are not
-  excluded were not hit in the `make coverage` run of `.ci/run`: a lost error
-  (`cover_error_lost` fails, see above), the full point of the W order queue
-  of `yl2_mem` (`cover_write_order_full` passes without filling it) and the
-  full point of a core's grant data buffer (`cover_grant_buffers_full` passes,
-  but did not fill one in that run). Bins that cannot occur are excluded by
+- Coverage: 2 of the 823 cover points and bins of `dv/cov` that are not
+  excluded were not hit in the `make coverage` run of `.ci/run`: the full
+  point of the W order queue of `yl2_mem` (`cover_write_order_full` passes
+  with the queue at most 13 of 16 full, and `cover_write_order_forward` fails
+  before its forwards start) and the full point of a core's grant data buffer.
+  `cover_grant_buffers_full` passes and, by the beat count it reads from the
+  core port checker, fills a buffer at cores 0 to 3, yet the FIFO's full point
+  stayed unhit in that run, and the two have not been reconciled. The lost
+  error point is hit by `cover_error_meet`. Bins that cannot occur are excluded by
   name in `dv/cov/exclusions.txt`, each with its reason. One excluded bin was
   hit in an earlier run, a ReadShared that finds the line shared by all eight
   cores, so the requester's own sharer bit was set. Its stated reason was
@@ -331,14 +347,19 @@ Targets and features not yet met:
   in `dv/mutants/equivalent.txt` and run by hand, not in CI, and no survivor
   is open. The two waived rows m10 and m21 have miters
   (`dv/mutants/eqy/m10.miter`, `m21.miter`) that have not completed a proof.
-- `.ci/run` is close to the limit on two cores. Its steps took 10,297
-  CPU-seconds in the last fresh-clone run (coverage 5,995, mutants 3,307,
-  formal 534, elab 364, lint 97) and 11,857 in the one before it on a more
-  loaded machine, so 86 to 99 minutes on two cores before any wait, within
-  the 120-minute limit but not by much. It has not been run on two cores. The
-  mutant step fell from 6,886 CPU-seconds once each row built only its own
-  bench with the flags of `make coverage`. The four top-level coverage builds
-  (about 3,100 CPU-seconds) are most of what is left.
+- `.ci/run` is close to the limit on two cores. Its steps took 12,357
+  CPU-seconds in the last fresh-clone run (coverage 7,594, mutants 3,627,
+  formal 677, elab 360, lint 100), on eight cores shared with layouts, and
+  10,297 in the landing before, so 86 to 103 minutes on two cores before any
+  wait, within the 120-minute limit but not by much. It has not finished on
+  two cores: a run pinned to two cores of the loaded machine (load average 15
+  to 33) was stopped in its coverage step after 42 minutes. The symbol table
+  of a top-level build is now compiled as one file instead of about 90, which
+  saves about 69 CPU-seconds a build. Most of the remaining time is set by
+  the generated code: a coverage build writes 117 MB of C++, of which the four
+  bank and lookup classes are 32 MB because the bank number is a parameter,
+  and every fabric and I/O port mutant row rebuilds its bench whole, because
+  its fault changes the precompiled header that every file includes.
 
 Weaknesses found and not yet fixed:
 
