@@ -121,7 +121,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 Layout of a bank at 128 sets, unit by unit (`make pnr`, 2,353 ps with 235 ps
 of setup uncertainty, `syn/README.rst`). `yl2_repl` and `yl2_snoop` were laid
 out on the RTL of an earlier landing, `yl2_tagpipe_svc` and `yl2_tagpipe_dec`
-on RTL whose files are unchanged in this one. The tag
+on RTL whose files are unchanged in this one, and `yl2_mshr_cam` and `yl2_mshr_line` on this RTL. The tag
 pipeline, its input queue, the data array and the miss entries are laid out
 as their sub-units:
 
@@ -131,6 +131,8 @@ as their sub-units:
 | `yl2_snoop` | 11,082 | 11,428 of 11,428 | 0 | -44.7 | 20.3 | 352.8 | 20.4 |
 | `yl2_tagpipe_svc` | 5,093 | 6,064 of 6,064 | 0 | -300.5 | 61.3 | 239.9 | -8.0 |
 | `yl2_tagpipe_dec` (at 20% utilization) | 12,019 | 13,267 of 13,267 | 0 | -1,457.1 | 221.9 | -308.6 | 218.5 |
+| `yl2_mshr_cam` | 5,785 | 6,121 of 6,121 | 0 | 62.3 | 80.6 | 401.6 | -15.1 |
+| `yl2_mshr_line` | 15,336 | 15,369 of 15,369 | 0 | 48.0 | 80.7 | 359.9 | -22.5 |
 
 Not routed (cells after the synthesis step):
 
@@ -141,10 +143,9 @@ Not routed (cells after the synthesis step):
 - In `yl2_data`, `yl2_ram_sp` (1,018, the data array of a sub-bank),
   `yl2_data_ctl` (11,634) and `yl2_data_lbuf` (11,940, 64 bits of the line
   buffers). `yl2_ram_sp` and `yl2_data_lbuf` have four instances each.
-- The sub-units of `yl2_mshr` (61,505 as one unit): `yl2_mshr_cam` (5,623),
-  `yl2_mshr_ctl` (8,971), `yl2_mshr_gnt` (14,203) and `yl2_mshr_line`
-  (15,993, one layout for its two instances). `yl2_mshr` holds only their
-  instances.
+- The other sub-units of `yl2_mshr` (61,505 as one unit):
+  `yl2_mshr_ctl` (8,971) and `yl2_mshr_gnt` (14,203). `yl2_mshr` holds only
+  the instances of its sub-units.
 - `yl2_tagpipe_stage` (20,541), the logic of `yl2_tagpipe` outside its other
   sub-units. `yl2_tagpipe` holds only instances. Its 4,633 ports need a
   perimeter of 445 micrometres, so it is laid out at 25% utilization.
@@ -157,10 +158,12 @@ follows at this commit:
 | `yl2_dir` (continued from global routing, same RTL) | detailed routing, 30% of the first pass with 1,319 violations after 61 minutes | out-of-memory killer at 8.9 GB; a third start was stopped to free memory for a CI run |
 | `yl2_ram_sp` (continued from global routing, same RTL) | first pass of detailed routing done with 89 violations, after 99 minutes | out-of-memory killer at 10.3 GB |
 | `yl2_tagpipe_slot` | detailed routing, 40% of the first pass with 1,685 violations | out-of-memory killer at 7.0 GB |
-| `yl2_tagpipe_stage` | pin placement at 40% utilization; at 25% in detailed routing | running |
-| `yl2_data_sub` | detailed routing, 40% of the first pass with 1,459 violations | running |
-| `yl2_mem`, `yl2_mshr_line` | global routing | running |
-| `yl2_mshr_cam` | detailed routing | running |
+| `yl2_tagpipe_stage` | pin placement at 40% utilization; at 25%, the first pass of detailed routing done with 5,349 violations after 57 minutes | the flow's memory cap of 10 GB (the router stopped at 10.2 GB) |
+| `yl2_data_sub` | detailed routing, 60% of the first pass with 3,292 violations after 76 minutes | out-of-memory killer at 8.1 GB |
+| `yl2_tagpipe_slot` (second start, from global routing) | detailed routing, 10% of the first pass | stopped by hand to free memory for the smaller units |
+| `yl2_mem` | global routing finished | not continued, for lack of memory |
+| `yl2_mshr_line` | routed in 122 minutes | (in the table of routed units) |
+| `yl2_mshr_cam` | routed in 72 minutes | (in the table of routed units) |
 
 With the RTL at 128 sets, `random`, `random_small`, `flush_idle` and
 `flush_traffic` passed once each (seed 1, `LIST=dv/tests/soak.txt`); they are
@@ -282,8 +285,11 @@ Targets and features not yet met:
   place of the units. `make synth BANK_SETS=128` takes one bank alone.
   Nothing is placed, so the buffer trees of high-fanout nets have zero wire
   length, and hold is not checked at the fast corner.
-- `make pnr`: four of the bank units are routed, with every net routed and no
-  DRC violation, and all four fail setup at the slow corner on paths from an
+- `make pnr`: six of the bank units are routed, with every net routed and no
+  DRC violation. `yl2_mshr_cam` and `yl2_mshr_line` meet setup at both
+  corners and fail hold at the fast corner by up to 15.1 ps and 22.5 ps on
+  paths from their registers to their outputs (for example `ent_way` to
+  `ms_set_ways_t2`, and the output register `dreq_hdr_line`). The other four fail setup at the slow corner on paths from an
   input to an output (`yl2_repl` -438 ps from `tp_rp_class_mask` to
   `rp_victim_way`, `yl2_snoop` -44.7 ps from `ms_fill_beat` to
   `sn_block_src`, `yl2_tagpipe_svc` -300.5 ps from `t3_svc_kind` to
