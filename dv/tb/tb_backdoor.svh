@@ -99,6 +99,22 @@
       return way >= 0;
     endfunction
 
+    // every way of one set, check bits ignored
+    static function void set_entries(input int bank, input int set, output logic [41:0] lines[16],
+                                     output logic [DIR_BITS-1:0] dirs[16], output logic [15:0] valid);
+      logic [2047:0] tags;
+      logic [2047:0] states;
+      tags = tag_row(bank, set);
+      states = state_row(bank, set);
+      for (int w = 0; w < 16; w++) begin
+        logic [63:0] word;
+        word = 64'(tags >> (w * tag_word_bits));
+        valid[w] = word[TAG_BITS];
+        lines[w] = make_line(bank, set, longint'(word[TAG_BITS-1:0]), SET_BITS);
+        dirs[w] = DIR_BITS'(states >> (w * state_word_bits));
+      end
+    endfunction
+
     // the line's data words from the array, check bits dropped
     static function logic [511:0] data_line(input logic [41:0] line, input int way);
       int bank;

@@ -698,6 +698,9 @@ module tb_top;
   // back door into the directory and data arrays
   `include "tb_backdoor.svh"
 
+  // inclusion at every grant and eviction (+incl_check)
+  `include "tb_incl_check.svh"
+
   always @(negedge clk) begin
     cycle_count++;
     tb_pkg::cycle = cycle_count;

@@ -12,6 +12,12 @@
   localparam longint PERF_PREFILL_TAG = 3000;
   localparam longint PERF_STREAM_TAG = 4000;
   localparam longint PERF_LATENCY_TAG = 5000;
+  localparam longint PERF_MIXED_TAG = 6000;
+  localparam longint PERF_ONE_TAG = 7000;
+  localparam int PERF_ONE_LINES = 4096;
+  localparam int PERF_ONE_RAMP = 500;
+  localparam int PERF_ONE_WINDOW = 4000;
+  localparam logic [11:0] PERF_PREF_CTRL = 12'h030;
 
   // stimulus feed
   logic [41:0] perf_pool[CORES][$];
@@ -319,6 +325,129 @@
       wait_idle(64);
     endtask
 
+    static task perf_pref_ctrl(input logic [31:0] value);
+      logic [31:0] data;
+      bit error;
+      apb_access(1'b1, PERF_PREF_CTRL, value, 4'hF, 3'd0, data, error);
+      if (error) finish(1'b0, "PREF_CTRL write refused");
+      apb_access(1'b0, PERF_PREF_CTRL, '0, 4'h0, 3'd0, data, error);
+      if (error || (PREF_EN != 0 && data != value))
+        finish(1'b0, $sformatf("PREF_CTRL reads %h after a write of %h", data, value));
+    endtask
+
+    // Way w of set s is dirty when w + s + s / 8 is odd. Each set gives up its prefill ways in
+    // way order, and a core's stream steps eight sets at a time, so its victims alternate clean
+    // and dirty and the eight cores at one step of their streams split four and four.
+    static task test_perf_stream_mixed(input bit prefetch);
+      int failed_banks;
+      longint reads;
+      longint writes;
+      real write_share;
+      string name;
+      name = prefetch ? "perf_stream_mixed" : "perf_stream_mixed_nopref";
+      if (prefetch && PREF_EN == 0) finish(1'b0, "the stream is measured with the prefetcher built in");
+      if (!prefetch) perf_pref_ctrl(32'h0);
+      perf_core_knobs(48, 64);
+      perf_memory_knobs(20);
+      perf_write_latency(20);
+      for (int way = 0; way < PERF_WAYS; way++)
+        for (int set = 0; set < SETS; set++)
+          for (int bank = 0; bank < BANKS; bank++) begin
+            int core;
+            logic [47:0] addr;
+            core = (set * BANKS + bank + way) % CORES;
+            addr = {make_line(bank, set, PERF_MIXED_TAG + longint'(way), SET_BITS), 6'd0};
+            push(core, (way + set + set / 8) % 2 == 1 ? CMD_STORE : CMD_LOAD, addr);
+          end
+      perf_flush_all();
+      $display("PERF %s: prefill of %0d lines done at cycle %0d, prefetch %s", name,
+               SETS * BANKS * PERF_WAYS, cycle_count, prefetch ? "at its reset setting" : "off");
+
+      perf_memory_knobs(PERF_MEMORY_LATENCY);
+      perf_write_latency(PERF_MEMORY_LATENCY);
+      for (int core = 0; core < CORES; core++) perf_stream_next[core] = 0;
+      perf_stream_mode = 1'b1;
+      perf_feed_on = 1'b1;
+      run_cycles(PERF_RAMP);
+      perf_clear_window();
+      perf_phases_start();
+      perf_window = 1'b1;
+      run_cycles(PERF_STREAM_WINDOW);
+      perf_window = 1'b0;
+      perf_phases_stop();
+      perf_feed_on = 1'b0;
+      perf_stream_mode = 1'b0;
+
+      failed_banks = 0;
+      reads = 0;
+      writes = 0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        real busy;
+        real memory_average;
+        int memory_peak;
+        busy = real'(perf_r_beats[bank]) / real'(perf_cycles);
+        perf_memory_occupancy(bank, memory_average, memory_peak);
+        $display("PERF %s bank %0d: R busy %0.1f%% (target %0.0f%%), %0d reads, %0d writes (%0.1f%%), MSHR average %0.1f peak %0d, reads outstanding average %0.1f peak %0d",
+                 name, bank, 100.0 * busy, 100.0 * PERF_R_BUSY_TARGET, perf_ar_count[bank],
+                 perf_aw_count[bank],
+                 perf_ar_count[bank] > 0 ? 100.0 * real'(perf_aw_count[bank]) / real'(perf_ar_count[bank]) : 0.0,
+                 real'(perf_mshr_sum[bank]) / real'(perf_cycles), perf_mshr_peak[bank],
+                 memory_average, memory_peak);
+        if (busy < PERF_R_BUSY_TARGET) failed_banks++;
+        reads += perf_ar_count[bank];
+        writes += perf_aw_count[bank];
+      end
+      perf_phases_report();
+      write_share = reads > 0 ? real'(writes) / real'(reads) : 0.0;
+      $display("PERF %s: window of %0d cycles after %0d cycles of stream, writebacks %0.1f%% of reads (required %0.0f%% to %0.0f%%)",
+               name, perf_cycles, PERF_RAMP, 100.0 * write_share, 100.0 * PERF_DIRTY_LOW,
+               100.0 * PERF_DIRTY_HIGH);
+      for (int core = 0; core < CORES; core++) cmd_queue[core].delete();
+      if (write_share < PERF_DIRTY_LOW || write_share > PERF_DIRTY_HIGH)
+        finish(1'b0, $sformatf("writebacks are %0.1f%% of the reads, not half", 100.0 * write_share));
+      if (failed_banks > 0)
+        finish(1'b0, $sformatf("R busy below %0.0f%% on %0d banks", 100.0 * PERF_R_BUSY_TARGET,
+                               failed_banks));
+      wait_idle(64);
+    endtask
+
+    // Core 0 reads contiguous lines that every bank holds. No figure is required, so only the
+    // data (by the reference model) and the absence of misses are checked.
+    static task test_perf_read_one_core();
+      int lines;
+      real bytes_per_cycle;
+      longint memory_reads;
+      lines = SETS * BANKS * 2 < PERF_ONE_LINES ? SETS * BANKS * 2 : PERF_ONE_LINES;
+      perf_core_knobs(32, 64);
+      perf_memory_knobs(20);
+      for (int index = 0; index < lines; index++)
+        push(index % CORES, CMD_LOAD, address(index % BANKS, (index / BANKS) % SETS,
+                                              PERF_ONE_TAG + longint'(index) / longint'(BANKS * SETS), 0));
+      perf_flush_all();
+
+      for (int index = 0; index < lines; index++)
+        push(0, CMD_LOAD, address(index % BANKS, (index / BANKS) % SETS,
+                                  PERF_ONE_TAG + longint'(index) / longint'(BANKS * SETS), index % 8));
+      run_cycles(PERF_ONE_RAMP);
+      perf_clear_window();
+      perf_window = 1'b1;
+      run_cycles(PERF_ONE_WINDOW);
+      perf_window = 1'b0;
+
+      bytes_per_cycle = real'(perf_gnt_beats * 32) / real'(perf_cycles);
+      memory_reads = perf_ar_count[0] + perf_ar_count[1] + perf_ar_count[2] + perf_ar_count[3];
+      $display("PERF read one core: %0.1f bytes per cycle over %0d cycles (no target), %0d grant beats, %0d memory reads, %0d of %0d loads left",
+               bytes_per_cycle, perf_cycles, perf_gnt_beats, memory_reads, cmd_queue[0].size(),
+               lines);
+      if (cmd_queue[0].size() == 0)
+        finish(1'b0, "the stream ended inside the window");
+      cmd_queue[0].delete();
+      if (memory_reads * 100 > perf_gnt_beats)
+        finish(1'b0, $sformatf("%0d memory reads in the window, the stream was not hits",
+                               memory_reads));
+      wait_idle(64);
+    endtask
+
     // one request at a time into an idle block
     static task test_perf_hit_latency();
       logic [47:0] lines[16];
@@ -358,3 +487,6 @@
   `TB_TEST(perf_hit_bandwidth, perf_tests::test_perf_hit_bandwidth())
   `TB_TEST(perf_stream, perf_tests::test_perf_stream())
   `TB_TEST(perf_hit_latency, perf_tests::test_perf_hit_latency())
+  `TB_TEST(perf_stream_mixed, perf_tests::test_perf_stream_mixed(1'b1))
+  `TB_TEST(perf_stream_mixed_nopref, perf_tests::test_perf_stream_mixed(1'b0))
+  `TB_TEST(perf_read_one_core, perf_tests::test_perf_read_one_core())
