@@ -433,6 +433,140 @@ Checkers in simulation
        the four round-robin arbiters
      - miss entry testbench, top-level tests
 
+Test plan
+---------
+
+Inclusion check
+~~~~~~~~~~~~~~~
+
+The inclusion check (``dv/tb/tb_incl_check.svh``) compares the directory,
+read through the test back door, with the L1 states of the reference model in
+both directions. Every line an L1 holds must be present in the L2 with that
+core's sharer bit, and with the core as owner when it holds E or M. A sharer
+bit may be set only for a core that holds the line, and the owner only for a
+core that holds it in E or M. A valid owner must be the only sharer. The check
+is enabled by ``+incl_check``. Tests that inject errors by writing the arrays
+through the back door are not run with it.
+
+A line is checked after every grant and every eviction that names it: the
+last beat of a grant, an eviction accepted on the request channel, a snoop
+sent to a core (back-invalidations of L2 victims included) and a writeback on
+AW. The check is made once the line is quiet, because the back door is only
+meaningful for an idle bank and a miss writes its directory word after the
+grant it serves. A line is quiet when all of the following hold:
+
+- No request of the line from any core waits for its grant, no snoop of it
+  waits for its response and no grant of S or E of it waits for its
+  acknowledgement.
+- 64 cycles have passed since the last of these messages.
+- No memory read of a line of the same set is outstanding, and 64 cycles have
+  passed since the last R beat of one, because a victim keeps its directory
+  word until the miss that replaces it completes.
+- ``SETS`` + 64 cycles have passed since reset.
+
+The windows that the interface specification allows (a grant in flight and
+not yet acknowledged, an eviction sent and not yet granted, a snoop in flight)
+therefore keep the line from being checked. The 64 cycles cover the 34-cycle
+retirement bound in the Memory masters section of the interface
+specification with margin. Events that meet
+a line before it is quiet are merged into one check.
+
+Two stale sharer bits that the Directory section of the interface
+specification allows are excused and
+counted: the bit of a core whose eviction of the line is queued in its L1
+model and not yet accepted, and the bit of a core that answered a snoop of the
+line from its eviction buffer, until that core is granted the line again.
+
+Whenever every port has been quiet for 32 cycles, which includes the idle
+points of the random tests and the end of every test, the whole cache is
+checked: every line with a sharer or an owner in the arrays and every line an
+L1 holds. Lines that are not yet quiet stay scheduled for their own check.
+At the end of the run a line beginning with ``INCL`` gives the number of
+events, line checks, idle checks and excused bits.
+
+The check was shown to fail on a copy of the testbench outside the
+repository, with one fault in its input at a time. With the sharer bit of
+core 3 read as clear, ``random`` seed 1 failed at cycle 655 on a line that
+core 3 held in E or M. ``grant_table`` seed 1 passed with this fault. With
+the sharer bit of core 5 read as set in every present line, ``grant_table``
+seed 2 failed at cycle 671 and ``random`` seed 2 at cycle 630, each on a
+sharer bit set for a core that does not hold the line.
+
+The default-configuration entries of the coherence, random and flush tests
+were run once with ``+incl_check`` beside the list, and the new performance
+entries carry it in the list. No inclusion error was reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entries (seed 1 unless stated)
+     - result
+     - events
+     - line checks
+   * - ``smoke``, ``grant_table``, ``evict_snoop``, ``grant_snoop``,
+       ``upgrade_lost``, ``merged_miss``, ``back_to_back``,
+       ``grant_backpressure``, ``uncached_owner``, ``atomics``
+     - pass
+     - 17 to 754 each
+     - 9 to 276 each
+   * - ``random`` seeds 1, 2, 3 and 202
+     - pass
+     - 53,771 to 58,156 each
+     - 9,114 to 9,234 each
+   * - ``flush_idle``, ``flush_traffic``, ``flush_reset``,
+       ``flush_io_traffic``, ``flush_hot_set``
+     - pass
+     - 17,140 to 186,063 each
+     - 6,687 to 82,396 each
+   * - ``perf_stream_mixed``, ``perf_stream_mixed_nopref``
+     - fail on R busy only (known issues)
+     - 139,219 and 139,674
+     - 94,597 and 94,924
+   * - ``perf_read_one_core``
+     - pass
+     - 21,004
+     - 13,764
+
+The stale bits of queued evictions were excused 32,485 to 33,388 times in the
+streaming tests and 3,988 times in ``perf_read_one_core``, where every fill
+brings an L1 eviction. No snoop was answered from an eviction buffer in these
+runs, so that excuse was never used. The entries with 32 sets and the builds
+without options were not run with the check.
+
+Performance tests
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scenario and check
+   * - ``perf_stream_mixed``
+     - the stream of ``perf_stream`` after a prefill in which way w of set s
+       is dirty when w + s + s/8 is odd, so clean and dirty victims alternate
+       from set to set in every pass and half of every 64 misses of a bank
+       write back. Reads and writes are answered after 60 cycles without
+       backpressure, and the prefetcher keeps its reset setting. R busy of
+       every bank is measured over 8,000 cycles after 2,000 cycles of stream.
+       The test fails when a bank is below 85% or the writebacks are not 45%
+       to 55% of the reads.
+   * - ``perf_stream_mixed_nopref``
+     - as ``perf_stream_mixed`` with ``PREF_CTRL`` written 0 before the
+       prefill
+   * - ``perf_read_one_core``
+     - core 0 reads 4,096 contiguous lines (two ways of every set of every
+       bank), all hits, and the bandwidth of its grant channel over 4,000
+       cycles after 500 is printed. No figure is required, so the test checks
+       the data through the reference model and that the window has memory
+       reads for at most 1% of its grant beats.
+
+At seed 1 ``perf_stream_mixed`` measured 60.6% to 60.8% R busy per bank and
+``perf_stream_mixed_nopref`` 59.2% to 59.8%, with writebacks 49.9% and 50.0%
+of the reads, so both fail and are listed as known issues. Each bank held its
+miss entries 73.8 to 76.3 cycles from allocation to release, with 22.4 to 23.1
+of 32 in use on average. ``perf_read_one_core`` measured 21.3 bytes per cycle
+(2,668 grant beats in 4,000 cycles, no memory read).
+
 Coverage
 --------
 

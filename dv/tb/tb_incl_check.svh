@@ -69,18 +69,20 @@
 
     // an eviction queued in the L1 model and not yet accepted
     static function bit evicting(input int core, input logic [41:0] line);
-      logic [3:0] opcode;
+      tb_l1_model model;
       case (core)
-        0: if (gen_l1[0].u_l1.model.pending.exists(line)) opcode = gen_l1[0].u_l1.model.pending[line].opcode; else return 1'b0;
-        1: if (gen_l1[1].u_l1.model.pending.exists(line)) opcode = gen_l1[1].u_l1.model.pending[line].opcode; else return 1'b0;
-        2: if (gen_l1[2].u_l1.model.pending.exists(line)) opcode = gen_l1[2].u_l1.model.pending[line].opcode; else return 1'b0;
-        3: if (gen_l1[3].u_l1.model.pending.exists(line)) opcode = gen_l1[3].u_l1.model.pending[line].opcode; else return 1'b0;
-        4: if (gen_l1[4].u_l1.model.pending.exists(line)) opcode = gen_l1[4].u_l1.model.pending[line].opcode; else return 1'b0;
-        5: if (gen_l1[5].u_l1.model.pending.exists(line)) opcode = gen_l1[5].u_l1.model.pending[line].opcode; else return 1'b0;
-        6: if (gen_l1[6].u_l1.model.pending.exists(line)) opcode = gen_l1[6].u_l1.model.pending[line].opcode; else return 1'b0;
-        default: if (gen_l1[7].u_l1.model.pending.exists(line)) opcode = gen_l1[7].u_l1.model.pending[line].opcode; else return 1'b0;
+        0: model = gen_l1[0].u_l1.model;
+        1: model = gen_l1[1].u_l1.model;
+        2: model = gen_l1[2].u_l1.model;
+        3: model = gen_l1[3].u_l1.model;
+        4: model = gen_l1[4].u_l1.model;
+        5: model = gen_l1[5].u_l1.model;
+        6: model = gen_l1[6].u_l1.model;
+        default: model = gen_l1[7].u_l1.model;
       endcase
-      return opcode == OPC_EVICT_CLEAN || opcode == OPC_EVICT_DIRTY;
+      if (!model.pending.exists(line)) return 1'b0;
+      return model.pending[line].opcode == OPC_EVICT_CLEAN ||
+          model.pending[line].opcode == OPC_EVICT_DIRTY;
     endfunction
 
     // first cycle at which the line may be read, or now when it is quiet
@@ -133,7 +135,7 @@
                          where, dir));
           else
             yl2_ref_fail(core, addr, $sformatf(
-                         "%s: owner recorded for a core holding the line in S (dir %h)", where,
+                         "%s: owner recorded for a core not holding E or M (dir %h)", where,
                          dir));
         end
       end
@@ -159,6 +161,7 @@
     static function void check_all();
       bit lines[logic [41:0]];
       int count;
+      if (cycle_count < incl_release + longint'(SETS) + INCL_QUIET) return;
       incl_idle_checks++;
       for (int bank = 0; bank < BANKS; bank++)
         for (int set = 0; set < SETS; set++) begin

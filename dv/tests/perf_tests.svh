@@ -344,6 +344,7 @@
       longint writes;
       real write_share;
       string name;
+      string setting;
       name = prefetch ? "perf_stream_mixed" : "perf_stream_mixed_nopref";
       if (prefetch && PREF_EN == 0) finish(1'b0, "the stream is measured with the prefetcher built in");
       if (!prefetch) perf_pref_ctrl(32'h0);
@@ -360,8 +361,9 @@
             push(core, (way + set + set / 8) % 2 == 1 ? CMD_STORE : CMD_LOAD, addr);
           end
       perf_flush_all();
+      setting = prefetch ? "at its reset setting" : "off";
       $display("PERF %s: prefill of %0d lines done at cycle %0d, prefetch %s", name,
-               SETS * BANKS * PERF_WAYS, cycle_count, prefetch ? "at its reset setting" : "off");
+               SETS * BANKS * PERF_WAYS, cycle_count, setting);
 
       perf_memory_knobs(PERF_MEMORY_LATENCY);
       perf_write_latency(PERF_MEMORY_LATENCY);
