@@ -466,16 +466,16 @@ grant it serves. A line is quiet when all of the following hold:
 
 The windows that the interface specification allows (a grant in flight and
 not yet acknowledged, an eviction sent and not yet granted, a snoop in flight)
-therefore keep the line from being checked. The 64 cycles cover the 34-cycle
-retirement bound in the Memory masters section of the interface
-specification with margin. Events that meet
-a line before it is quiet are merged into one check.
+therefore keep the line from being checked. The 64 cycles cover the
+34-cycle retirement bound in the Memory masters section of the interface
+specification with margin. Events that meet a line before it is quiet are
+merged into one check.
 
 Two stale sharer bits that the Directory section of the interface
-specification allows are excused and
-counted: the bit of a core whose eviction of the line is queued in its L1
-model and not yet accepted, and the bit of a core that answered a snoop of the
-line from its eviction buffer, until that core is granted the line again.
+specification allows are excused and counted. One is the bit of a core whose
+eviction of the line is queued in its L1 model and not yet accepted. The
+other is the bit of a core that answered a snoop of the line from its
+eviction buffer, until that core is granted the line again.
 
 Whenever every port has been quiet for 32 cycles, which includes the idle
 points of the random tests and the end of every test, the whole cache is
