@@ -492,9 +492,9 @@ the sharer bit of core 5 read as set in every present line, ``grant_table``
 seed 2 failed at cycle 671 and ``random`` seed 2 at cycle 630, each on a
 sharer bit set for a core that does not hold the line.
 
-The default-configuration entries of the coherence, random and flush tests
-were run once with ``+incl_check`` beside the list, and the new performance
-entries carry it in the list. No inclusion error was reported.
+The coherence, random and flush entries of the list in the default
+configuration and at 32 sets were run once with ``+incl_check`` beside the
+list, and the new performance entries carry it in the list. No inclusion error was reported.
 
 .. list-table::
    :header-rows: 1
@@ -526,12 +526,20 @@ entries carry it in the list. No inclusion error was reported.
      - pass
      - 21,004
      - 13,764
+   * - at 32 sets: ``victim_upgrade`` seeds 1 and 2, ``back_to_back``,
+       ``writeback_full``, ``random_small`` seeds 1 to 3, ``flush_idle``,
+       ``flush_traffic`` and ``flush_reset`` seed 2
+     - pass
+     - 367 to 67,336 each
+     - 143 to 16,916 each
 
 The stale bits of queued evictions were excused 32,485 to 33,388 times in the
 streaming tests and 3,988 times in ``perf_read_one_core``, where every fill
 brings an L1 eviction. No snoop was answered from an eviction buffer in these
-runs, so that excuse was never used. The entries with 32 sets and the builds
-without options were not run with the check.
+runs, so that excuse was never used. In ``victim_upgrade`` and
+``random_small`` the hot sets are seldom quiet, so 67,336 events gave only
+822 line checks in ``victim_upgrade`` seed 1. The builds without options were
+not run with the check.
 
 Performance tests
 ~~~~~~~~~~~~~~~~~
