@@ -24,6 +24,7 @@
 #define NEVER UINT64_MAX
 #define MAX_MESSAGES 20
 #define PENDING_AHEAD 3
+#define IO_SOURCE 8
 
 // poison value of a word no order can produce, such as an Atomic applied where its old value
 // was not
@@ -111,11 +112,26 @@ typedef struct {
   uint64_t granted;
 } recent_t;
 
+// one core's place in the line's directory, as far as the ports show it
+typedef struct {
+  uint64_t held_since;
+  uint64_t owned_since;
+  uint64_t sharer_from;
+  uint64_t sharer_until;
+  int sharer_before;
+  int evict_owned;
+} sharing_t;
+
 typedef struct line_s {
   uint64_t line;
   struct line_s *next;
   word_state_t words[WORDS];
   int l1[CORES];
+  sharing_t sharing[CORES];
+  int state_lost;
+  unsigned undefined;
+  unsigned redefined;
+  uint64_t defined_at[WORDS];
   op_t ops[OPS];
   recent_t recent[RECENT];
   int recent_next;
@@ -198,6 +214,11 @@ static line_t *find_line(uint64_t line, int create) {
     version->removed = NEVER;
     entry->words[word].count = 1;
   }
+  for (int core = 0; core < CORES; core++) {
+    entry->sharing[core].held_since = NEVER;
+    entry->sharing[core].owned_since = NEVER;
+    entry->sharing[core].sharer_from = NEVER;
+  }
   entry->next = buckets[index];
   buckets[index] = entry;
 
@@ -207,6 +228,20 @@ static line_t *find_line(uint64_t line, int create) {
   }
   touched[touched_count++] = entry;
   return entry;
+}
+
+// A word whose memory value was lost to a write error is not checked until a write defines it
+// again, nor by a read whose window opened before that write.
+static int unchecked(const line_t *entry, int word, uint64_t from) {
+  if ((entry->undefined >> word) & 1) return 1;
+  return ((entry->redefined >> word) & 1) && entry->defined_at[word] + WINDOW_SLACK >= from;
+}
+
+static unsigned checked_words(const line_t *entry, uint64_t from) {
+  unsigned words = 0;
+  for (int word = 0; word < WORDS; word++)
+    if (!unchecked(entry, word, from)) words |= 1u << word;
+  return words;
 }
 
 // candidate sets
@@ -508,6 +543,7 @@ static int shown_absent(const line_t *entry, const op_t *op, const word_t *seen)
     uint8_t covered = 0;
     uint8_t keep;
     if (!op_touches(op, word) || ((op->absorbed >> word) & 1) || seen[word].poison) continue;
+    if (unchecked(entry, word, now)) continue;
     for (int k = 0; k < state->overwrite_count; k++) {
       int index = (state->overwrite_next + OVERWRITES - 1 - k) % OVERWRITES;
       if (state->overwrites[index].time < op->issued) break;
@@ -541,6 +577,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     int count = pending_ops(entry, word, NULL, ops);
 
     int base = 0;
+    if (unchecked(entry, word, now)) continue;
     if (!reachable_from(bases, base_count, word, ops, count, seen[word], &found, &base)) {
       if (reorder_observed(entry, word, seen[word])) continue;
       if (hidden_reachable(entry, word, bases, base_count, seen[word], 0xFF, 1)) {
@@ -581,7 +618,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
     op_t *op = &entry->ops[i];
     if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op->absorbed || op->late) continue;
     for (int word = 0; word < WORDS; word++)
-      if (op_touches(op, word) && !((op->absorbed >> word) & 1) &&
+      if (op_touches(op, word) && !((op->absorbed >> word) & 1) && !unchecked(entry, word, now) &&
           word_equal(op_apply(op, word, seen[word]), seen[word]))
         place_op(op, word);
   }
@@ -739,16 +776,19 @@ static int window_hidden(line_t *entry, int word, uint64_t from, word_t seen) {
 static void observe_window(line_t *entry, int core, uint64_t from, const op_t *self,
                            const word_t *seen, const char *what) {
   unsigned alone = 0;
+  unsigned words = checked_words(entry, from);
+  if (!words) return;
   for (int word = 0; word < WORDS; word++)
-    if (history_lost(&entry->words[word], from)) {
+    if (((words >> word) & 1) && history_lost(&entry->words[word], from)) {
       fail(core, word_addr(entry->line, word), from, entry->words[word].dropped_until,
            "%s: reference model dropped values inside the read's window", what);
       return;
     }
-  if (window_matches(entry, from, self, seen, (1u << WORDS) - 1)) return;
+  if (window_matches(entry, from, self, seen, words)) return;
 
   // a word no point explains, or the words come from different points
   for (int word = 0; word < WORDS; word++) {
+    if (!((words >> word) & 1)) continue;
     if (window_matches(entry, from, self, seen, 1u << word)) {
       alone |= 1u << word;
     } else if (!reorder_reachable(entry, word, self, seen[word], 0xFF, NULL, NULL, NULL) &&
@@ -762,7 +802,7 @@ static void observe_window(line_t *entry, int core, uint64_t from, const op_t *s
       return;
     }
   }
-  if (alone == (1u << WORDS) - 1) {
+  if (alone == words) {
     fail(core, entry->line << 6, 0, 0, "%s words from different points of the line's order", what);
     for (int word = 0; word < WORDS && errors <= MAX_MESSAGES; word++) {
       printf("  word %d seen %016" PRIx64 " poison %d\n", word, seen[word].value, seen[word].poison);
@@ -814,6 +854,41 @@ static int group_enter(word_state_t *state, int word, const op_t *write, word_t 
   return next_count;
 }
 
+static void define_word(line_t *entry, int word, word_t value) {
+  word_state_t *state = &entry->words[word];
+  if (!((entry->undefined >> word) & 1)) return;
+  note_overwrite(state, 0xFF);
+  group_clear(state);
+  state->base_count = 0;
+  set_current(state, &value, 1);
+  entry->undefined &= ~(1u << word);
+  entry->redefined |= 1u << word;
+  entry->defined_at[word] = now;
+}
+
+// A line write that covers a whole undefined word gives it a value again, unless another write
+// of that word is in flight or was granted after this one's issue and so may lie after it.
+static void define_words(line_t *entry, const op_t *write) {
+  if (write->opcode != OPC_WRITE_UNCACHED) return;
+  for (int word = 0; word < WORDS; word++) {
+    int open = 0;
+    word_t value = {write->data[word], 0};
+    if (!((entry->undefined >> word) & 1) || write->mask[word] != 0xFF) continue;
+    for (int i = 0; i < OPS; i++) {
+      const op_t *other = &entry->ops[i];
+      if (other->used && other != write && op_touches(other, word))
+        open = 1;
+    }
+    for (int i = 0; i < RECENT; i++) {
+      const recent_t *recent = &entry->recent[i];
+      if (recent->op.used && !(recent->op.core == write->core && recent->op.issued == write->issued) &&
+          recent->granted > write->issued && op_touches(&recent->op, word))
+        open = 1;
+    }
+    if (!open) define_word(entry, word, value);
+  }
+}
+
 // an L2 write granted: its effect enters every word no observation has placed yet
 static void commit_op(line_t *entry, const op_t *granted) {
   record_recent(entry, granted);
@@ -822,17 +897,19 @@ static void commit_op(line_t *entry, const op_t *granted) {
     word_t next[2 * HISTORY];
     int next_count;
     if (!op_touches(granted, word) || ((granted->absorbed >> word) & 1)) continue;
+    if ((entry->undefined >> word) & 1) continue;
     note_overwrite(state, op_mask(granted, word));
     next_count = group_enter(state, word, granted, next);
     set_current(state, next, next_count);
   }
+  define_words(entry, granted);
 }
 
 // An I/O write seen absent at a point was performed after it, so bytes that writes before
 // that point overwrote cannot hide it later.
 static void note_absent(line_t *entry, int word, word_t seen, uint8_t bytes, uint64_t point) {
   word_state_t *state = &entry->words[word];
-  if (seen.poison) return;
+  if (seen.poison || unchecked(entry, word, point)) return;
   for (int slot = 0; slot < OPS; slot++) {
     op_t *op = &entry->ops[slot];
     uint64_t since;
@@ -913,6 +990,7 @@ static void commit_atomic(line_t *entry, int core, op_t *atomic, const word_t *o
   atomic->amo_old = old[word];
   record_recent(entry, atomic);
   if ((atomic->absorbed >> word) & 1) return;
+  if ((entry->undefined >> word) & 1) return;
 
   // An Atomic that leaves its word unchanged is only a read, and observations granted before it
   // may lie after it in the order.
@@ -999,6 +1077,8 @@ static request_t *find_request(int core, uint64_t line) {
   return NULL;
 }
 
+#include "yl2_ref_dir.c"
+
 // called from the testbench, which may build this file as C++
 #ifdef __cplusplus
 extern "C" {
@@ -1075,6 +1155,7 @@ void yl2_ref_issue(int core, int opcode, long long addr_in, const svBitVecVal *d
   request->opcode = opcode;
   request->op = -1;
 
+  dir_issue(entry, core, opcode);
   if (opcode == OPC_EVICT_CLEAN || opcode == OPC_EVICT_DIRTY) entry->l1[core] = ST_I;
 
   if (opcode == OPC_WRITE_UNCACHED || opcode == OPC_ATOMIC) {
@@ -1143,6 +1224,7 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
   if (opcode != request_opcode)
     fail(core, addr, (uint64_t)request_opcode, (uint64_t)opcode, "grant opcode wrong");
   if (has_data) words_of(data, poison, seen);
+  dir_grant(entry, core, request, state);
 
   switch (request_opcode) {
     case OPC_READ_SHARED:
@@ -1234,8 +1316,8 @@ void yl2_ref_grant(int core, long long line_in, int opcode, int state, int has_d
 
 void yl2_ref_snoop(int core, long long line, int opcode, int state_after, int has_data) {
   line_t *entry = find_line((uint64_t)line, 1);
-  (void)opcode;
   (void)has_data;
+  dir_snoop(entry, core, opcode, state_after);
   entry->l1[core] = state_after ? ST_S : ST_I;
   trace_words((uint64_t)line, core, state_after ? "snoop, keeps S" : "snoop, to I", NULL);
 }
@@ -1255,6 +1337,10 @@ void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int p
     word_t current[HISTORY];
     int count = current_values(&entry->words[word], current);
     int same = 0;
+    if ((entry->undefined >> word) & 1) {
+      define_word(entry, word, seen[word]);
+      continue;
+    }
     for (int i = 0; i < count; i++) same |= word_equal(current[i], seen[word]);
     if (!same) note_overwrite(&entry->words[word], 0xFF);
     group_clear(&entry->words[word]);
@@ -1278,6 +1364,7 @@ void yl2_ref_load(int core, long long addr_in, long long value, int poison) {
     fail(core, addr, 1, 0, "load hit on a line the core does not hold");
     return;
   }
+  if (unchecked(entry, word, now)) return;
   if (!reachable(bases, base_count, word, ops, count, seen, &found))
     fail(core, addr, bases[0].value, seen.value, "load hit returns a stale value");
 }
@@ -1307,6 +1394,7 @@ void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int chec
     word_t bases[HISTORY];
     int count = current_values(&entry->words[word], bases);
     int match = 0;
+    if (unchecked(entry, word, now)) continue;
     for (int i = 0; i < count; i++) {
       if (check_poison == 2 ? bases[i].poison || word_equal(bases[i], seen[word])
           : check_poison    ? word_equal(bases[i], seen[word])
@@ -1325,11 +1413,26 @@ void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
   word_t seen[WORDS];
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
+    if ((entry->undefined >> word) & 1) {
+      define_word(entry, word, seen[word]);
+      continue;
+    }
     note_overwrite(&entry->words[word], 0xFF);
     group_clear(&entry->words[word]);
     set_current(&entry->words[word], &seen[word], 1);
   }
 }
+
+// A writeback answered with an error leaves the line's memory value undefined, and the L2 may
+// read it back from there, so the line is not checked until it is written again.
+void yl2_ref_write_error(long long line) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  entry->undefined = (1u << WORDS) - 1;
+  trace_words(entry->line, -1, "write error, memory value undefined", NULL);
+}
+
+// an uncorrectable directory state word sends SnoopInvalidate to every core
+void yl2_ref_state_lost(long long line) { find_line((uint64_t)line, 1)->state_lost = 1; }
 
 // every word holds a value it had at or after cycle from (that value or a newer one)
 void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, long long from,
@@ -1342,6 +1445,7 @@ void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, l
     word_t bases[HISTORY];
     int count = window_values(&entry->words[word], (uint64_t)from, bases);
     int match = 0;
+    if (unchecked(entry, word, (uint64_t)from)) continue;
     if (history_lost(&entry->words[word], (uint64_t)from)) {
       fail(-1, word_addr(entry->line, word), (uint64_t)from, entry->words[word].dropped_until,
            "%s: reference model dropped values newer than cycle %lld", where, from);

@@ -1,7 +1,6 @@
 // I/O port requests, source 8. Built as part of yl2_ref.c, whose line table,
 // word histories and write search it uses.
 
-#define IO_SOURCE 8
 #define IO_ORDER_OPS 9
 #define IO_ORDER_EXTRA 4
 
@@ -168,6 +167,54 @@ static int hidden_reachable(line_t *entry, int word, const word_t *bases, int ba
   return 0;
 }
 
+// The line request of an I/O read is looked up at one point of the read's window, as a
+// ReadUncached is. Writes granted after that point may still be performed before it, each on
+// its own, so a read can lie between two writes that a later observation shows together.
+static int io_window_reachable(line_t *entry, int word, uint64_t from, word_t target,
+                               uint8_t bytes) {
+  const word_state_t *state = &entry->words[word];
+  flight_t all[OPS + RECENT];
+  int all_count = window_flights(entry, from, NULL, all);
+  uint64_t points[2 * (HISTORY + OPS + RECENT) + 1];
+  int point_count = 0;
+
+  points[point_count++] = from;
+  for (int i = 0; i < state->count; i++) {
+    const version_t *version = &state->history[i];
+    if (version->added > from && version->added <= now) points[point_count++] = version->added;
+    if (version->removed != NEVER && version->removed > from && version->removed <= now)
+      points[point_count++] = version->removed;
+  }
+  for (int f = 0; f < all_count; f++) {
+    if (all[f].issued > from && all[f].issued <= now) points[point_count++] = all[f].issued;
+    if (all[f].granted != NEVER && all[f].granted > from) points[point_count++] = all[f].granted;
+  }
+
+  for (int p = 0; p < point_count; p++) {
+    uint64_t t = points[p];
+    op_t *ops[OPS + RECENT];
+    word_t values[CANDIDATES];
+    int count = 0;
+    int value_count;
+    int repeated = 0;
+    int depth;
+
+    for (int q = 0; q < p; q++) repeated |= points[q] == t;
+    if (repeated) continue;
+    for (int f = 0; f < all_count; f++) {
+      all[f].point = t;
+      if (all[f].issued <= t && (all[f].granted == NEVER || all[f].granted > t) &&
+          flight_touches(&all[f], word))
+        ops[count++] = (op_t *)all[f].op;
+    }
+    value_count = values_at(state, t, values);
+    depth = count < SEARCH_DEPTH ? count : SEARCH_DEPTH;
+    for (int v = 0; v < value_count; v++)
+      if (io_search(values[v], word, ops, count, 0, depth, target, bytes)) return 1;
+  }
+  return 0;
+}
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -214,9 +261,11 @@ void yl2_io_write_commit(long long line_in, int slot) {
     trace_words(entry->line, IO_SOURCE, event, NULL);
   }
 
+  dir_io_write(entry, op);
   for (int word = 0; word < WORDS; word++) {
     hidden_count[word] = 0;
     if (!op_touches(op, word) || ((op->absorbed >> word) & 1)) continue;
+    if ((entry->undefined >> word) & 1) continue;
     hidden_count[word] = io_hidden_values(entry, word, op, hidden[word]);
   }
   commit_op(entry, op);
@@ -245,6 +294,7 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
            now, IO_SOURCE, half, (unsigned)lanes, from, slverr ? ", SLVERR" : "", data[1], data[0],
            data[3], data[2], data[5], data[4], data[7], data[6]);
 
+  if (lanes) dir_io_read(entry, (uint64_t)from);
   for (int index = 0; index < 4; index++) {
     int word = 4 * half + index;
     uint8_t bytes = (uint8_t)(((unsigned)lanes >> (8 * index)) & 0xFF);
@@ -257,7 +307,7 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
     int depth;
     int matched = 0;
 
-    if (!bytes) continue;
+    if (!bytes || unchecked(entry, word, (uint64_t)from)) continue;
     if (history_lost(state, (uint64_t)from)) {
       fail(IO_SOURCE, word_addr(entry->line, word), (uint64_t)from, state->dropped_until,
            "reference model dropped values inside an I/O read's window");
@@ -272,6 +322,7 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
       matched = io_search(bases[b], word, ops, count, 0, depth, target, bytes);
     if (!matched) matched = reorder_reachable(entry, word, NULL, target, bytes, NULL, NULL, NULL);
     if (!matched) matched = hidden_reachable(entry, word, bases, base_count, target, bytes, 0);
+    if (!matched) matched = io_window_reachable(entry, word, (uint64_t)from, target, bytes);
     if (matched) note_absent(entry, word, target, bytes, (uint64_t)from);
     if (!matched) {
       word_t expected[HISTORY];

@@ -303,6 +303,7 @@
       @(negedge clk);
       if (state_array) begin
         yl2_ref_poison_beats(longint'(fatal_line[47:6]), 3);
+        yl2_ref_state_lost(longint'(fatal_line[47:6]));
         csr_tests::csr_flip_state(bank, set, fatal_way * word_bits + 4);
         csr_tests::csr_flip_state(bank, set, fatal_way * word_bits + 9);
       end else begin

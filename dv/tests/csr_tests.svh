@@ -1843,6 +1843,7 @@
       @(negedge clk);
       csr_flip_tag(3, csr_set(tag_line), tag_way * tag_word_bits + tag_word_bits - 2);
       yl2_ref_poison_beats(longint'(shared_line[47:6]), 3);
+      yl2_ref_state_lost(longint'(shared_line[47:6]));
 
       csr_write("SCRUB_INTERVAL", 32'd64);
       csr_write("SCRUB_CTRL", 32'h1);

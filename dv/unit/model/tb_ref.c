@@ -16,6 +16,8 @@ int yl2_io_write_open(long long line_in, const svBitVecVal *data, const svBitVec
 void yl2_io_write_commit(long long line_in, int slot);
 void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, int slverr,
                        long long from);
+void yl2_ref_write_error(long long line);
+void yl2_ref_state_lost(long long line);
 
 enum { READ_SHARED, READ_UNIQUE, UPGRADE, EVICT_CLEAN, EVICT_DIRTY, READ_UNCACHED, WRITE_UNCACHED,
        ATOMIC };
@@ -25,6 +27,8 @@ enum { AMO_SWAP, AMO_ADD };
 #define WORDS 8
 #define LINE 0x1fc1adull
 #define IO_LINE 0x20001d0ull
+#define DIR_LINE 0x3a0044ull
+#define ERROR_LINE 0x1c2e93ull
 
 typedef struct {
   uint64_t word[WORDS];
@@ -233,6 +237,209 @@ static void io_case(const char *name, unsigned first_words, int torn, int stale,
   expect(name, want_error);
 }
 
+// Core 0 writes bytes 0, 2, 3, 5 and 7 of word 6 (issued at 100) and core 4 bytes 0 to 3 and 6
+// (issued at 110). Core 4's grant arrives first (150), core 0's at 155. An I/O read accepted at
+// `accepted` returns bytes 0, 1, 6 and 7 at 170 with core 0's write alone (order 0), core 4's
+// alone (order 1) or with bytes no order gives (order 2).
+static void io_read_case(const char *name, long long accepted, int order, int want_error) {
+  line_value_t first;
+  line_value_t second;
+  line_value_t seen = initial_line(IO_LINE);
+  svBitVecVal first_mask[2];
+  svBitVecVal second_mask[2];
+  svBitVecVal bits[16];
+  svBitVecVal beat[8];
+
+  yl2_ref_init(1, 1);
+  memset(&first, 0, sizeof first);
+  memset(&second, 0, sizeof second);
+  first.word[6] = 0xB000000000000787ull;
+  second.word[6] = 0xB400000000000987ull;
+  word_mask(first_mask, 0, 6, 0xAD);
+  word_mask(second_mask, 0, 6, 0x4F);
+
+  at(100);
+  issue(0, WRITE_UNCACHED, IO_LINE << 6, &first, first_mask, 0, 0);
+  at(110);
+  issue(4, WRITE_UNCACHED, IO_LINE << 6, &second, second_mask, 0, 0);
+  at(150);
+  grant(4, IO_LINE, WRITE_UNCACHED, GNT_I, NULL);
+  at(155);
+  grant(0, IO_LINE, WRITE_UNCACHED, GNT_I, NULL);
+
+  if (order == 0) apply_write(&seen, &first, first_mask);
+  if (order == 1) apply_write(&seen, &second, second_mask);
+  if (order == 2) seen.word[6] = 0x1234000000005678ull;
+  to_bits(&seen, bits);
+  memcpy(beat, &bits[8], sizeof beat);
+  at(170);
+  yl2_io_read_check((long long)((IO_LINE << 6) | 32), beat, 0xC3 << 16, 0, accepted);
+  expect(name, want_error);
+}
+
+static void snoop(int core, uint64_t line, int downgrade) {
+  yl2_ref_snoop(core, (long long)line, downgrade, downgrade, 0);
+}
+
+static void held_exclusive(int core, long long cycle) {
+  line_value_t value = initial_line(DIR_LINE);
+  at(cycle - 5);
+  issue(core, READ_SHARED, DIR_LINE << 6, NULL, NULL, 0, 0);
+  at(cycle);
+  grant(core, DIR_LINE, READ_SHARED, GNT_E, &value);
+}
+
+// Core 1 is granted E at 20 where the case needs it. The other requests and snoops of each case
+// are listed with it.
+enum {
+  SHARED_WITH_HOLDER,
+  SHARED_WITHOUT_SHARER,
+  SHARED_BESIDE_EVICTION,
+  SHARED_AFTER_EVICTION,
+  SNOOP_DURING_EVICTION,
+  SNOOP_AFTER_EVICTION,
+  SNOOP_TO_NO_HOLDER,
+  DOWNGRADE_TO_SHARER,
+  WRITE_PAST_HOLDER,
+  WRITE_AFTER_INVALIDATE,
+  WRITE_BESIDE_LATER_READER,
+  UNCACHED_PAST_OWNER,
+  SNOOP_AFTER_STATE_LOST
+};
+
+static void directory_case(const char *name, int variant, int want_error) {
+  line_value_t value = initial_line(DIR_LINE);
+  yl2_ref_init(1, 1);
+
+  switch (variant) {
+    // a ReadShared at 30 granted S at 40
+    case SHARED_WITH_HOLDER:
+    case SHARED_WITHOUT_SHARER:
+    case SHARED_BESIDE_EVICTION:
+    case SHARED_AFTER_EVICTION:
+      if (variant != SHARED_WITHOUT_SHARER) held_exclusive(1, 20);
+      if (variant == SHARED_BESIDE_EVICTION || variant == SHARED_AFTER_EVICTION) {
+        at(25);
+        issue(1, EVICT_CLEAN, DIR_LINE << 6, NULL, NULL, 0, 0);
+      }
+      if (variant == SHARED_AFTER_EVICTION) {
+        at(28);
+        grant(1, DIR_LINE, EVICT_CLEAN, GNT_I, NULL);
+      }
+      at(30);
+      issue(2, READ_SHARED, DIR_LINE << 6, NULL, NULL, 0, 0);
+      if (variant == SHARED_WITH_HOLDER) {
+        at(35);
+        snoop(1, DIR_LINE, 1);
+      }
+      at(40);
+      grant(2, DIR_LINE, READ_SHARED, GNT_S, &value);
+      break;
+
+    // core 1 evicts at 25, and its eviction is granted at 27 or 31 around a snoop at 29
+    case SNOOP_DURING_EVICTION:
+    case SNOOP_AFTER_EVICTION:
+      held_exclusive(1, 20);
+      at(25);
+      issue(1, EVICT_CLEAN, DIR_LINE << 6, NULL, NULL, 0, 0);
+      at(variant == SNOOP_AFTER_EVICTION ? 27 : 31);
+      if (variant == SNOOP_AFTER_EVICTION) grant(1, DIR_LINE, EVICT_CLEAN, GNT_I, NULL);
+      at(29);
+      snoop(1, DIR_LINE, 0);
+      if (variant == SNOOP_DURING_EVICTION) {
+        at(31);
+        grant(1, DIR_LINE, EVICT_CLEAN, GNT_I, NULL);
+      }
+      break;
+
+    case SNOOP_TO_NO_HOLDER:
+    case SNOOP_AFTER_STATE_LOST:
+      held_exclusive(1, 20);
+      if (variant == SNOOP_AFTER_STATE_LOST) yl2_ref_state_lost((long long)DIR_LINE);
+      at(30);
+      snoop(1, DIR_LINE, 0);
+      snoop(3, DIR_LINE, 0);
+      break;
+
+    // a SnoopDowngrade to a core left in S by the one before
+    case DOWNGRADE_TO_SHARER:
+      held_exclusive(1, 20);
+      at(25);
+      snoop(1, DIR_LINE, 1);
+      at(35);
+      snoop(1, DIR_LINE, 1);
+      break;
+
+    // core 2 writes the line (issued at 30, granted at 40)
+    case WRITE_PAST_HOLDER:
+    case WRITE_AFTER_INVALIDATE:
+    case WRITE_BESIDE_LATER_READER: {
+      line_value_t data;
+      svBitVecVal mask[2];
+      memset(&data, 0, sizeof data);
+      data.word[2] = 0x2222;
+      word_mask(mask, 1u << 2, -1, 0);
+      if (variant != WRITE_BESIDE_LATER_READER) held_exclusive(1, 20);
+      at(30);
+      issue(2, WRITE_UNCACHED, DIR_LINE << 6, &data, mask, 0, 0);
+      if (variant == WRITE_AFTER_INVALIDATE) {
+        at(35);
+        snoop(1, DIR_LINE, 0);
+      }
+      if (variant == WRITE_BESIDE_LATER_READER) {
+        apply_write(&value, &data, mask);
+        held_exclusive(1, 36);
+      }
+      at(40);
+      grant(2, DIR_LINE, WRITE_UNCACHED, GNT_I, NULL);
+      break;
+    }
+
+    case UNCACHED_PAST_OWNER:
+      held_exclusive(1, 20);
+      at(30);
+      issue(2, READ_UNCACHED, DIR_LINE << 6, NULL, NULL, 0, 0);
+      at(40);
+      grant(2, DIR_LINE, READ_UNCACHED, GNT_I, &value);
+      break;
+  }
+  expect(name, want_error);
+}
+
+// A writeback of the line is answered with an error at 50. Core 3 may then write words 0 to 3
+// (rewrite 1) or the whole line (rewrite 2), issued at 55 and granted at 58. Core 2 reads the
+// line with ReadShared or ReadUncached, issued at 52 or at 60 (late) and granted at 70, and sees
+// garbage in every word except those the write covered where it shows the write.
+static void memory_case(const char *name, int rewrite, int shows_write, int uncached, int late,
+                        int want_error) {
+  line_value_t data;
+  line_value_t seen;
+  svBitVecVal mask[2];
+  int opcode = uncached ? READ_UNCACHED : READ_SHARED;
+
+  yl2_ref_init(1, 1);
+  for (int word = 0; word < WORDS; word++) {
+    data.word[word] = 0x3333000000000000ull | (uint64_t)word;
+    seen.word[word] = 0x6a6a6a6a00000000ull | (uint64_t)word;
+  }
+  word_mask(mask, rewrite == 2 ? 0xFF : 0x0F, -1, 0);
+  if (rewrite && shows_write) apply_write(&seen, &data, mask);
+
+  at(50);
+  yl2_ref_write_error((long long)ERROR_LINE);
+  at(late ? 60 : 52);
+  issue(2, opcode, ERROR_LINE << 6, NULL, NULL, 0, 0);
+  if (rewrite) {
+    at(55);
+    issue(3, WRITE_UNCACHED, ERROR_LINE << 6, &data, mask, 0, 0);
+    at(58);
+    grant(3, ERROR_LINE, WRITE_UNCACHED, GNT_I, NULL);
+  }
+  at(70);
+  grant(2, ERROR_LINE, opcode, uncached ? GNT_I : GNT_E, &seen);
+  expect(name, want_error);
+}
+
 int main(void) {
   // allowed: the Atomic is looked up ahead of a write that covers what it changed
   atomic_behind_write("atomic_before_covering_write", 0, 0, 0xFF, 758, 0, 0);
@@ -253,6 +460,41 @@ int main(void) {
   io_case("io_write_torn_at_read", 0xF0, 1, 0, 1);
   io_case("io_write_lost_in_half", 0xF0, 0, 1, 1);
   io_case("io_write_lost_in_half_full", 0xFF, 0, 1, 1);
+
+  // allowed: an I/O read looked up between two writes whose grants arrive in the other order
+  io_read_case("io_read_between_writes", 90, 0, 0);
+  io_read_case("io_read_after_one_write", 90, 1, 0);
+
+  // forbidden: the same read accepted after both grants, or bytes no order gives
+  io_read_case("io_read_between_writes_late", 160, 0, 1);
+  io_read_case("io_read_no_order", 90, 2, 1);
+
+  // allowed: the sharer states and snoops of the grant table
+  directory_case("shared_with_holder", SHARED_WITH_HOLDER, 0);
+  directory_case("shared_beside_eviction", SHARED_BESIDE_EVICTION, 0);
+  directory_case("snoop_during_eviction", SNOOP_DURING_EVICTION, 0);
+  directory_case("write_after_invalidate", WRITE_AFTER_INVALIDATE, 0);
+  directory_case("write_beside_later_reader", WRITE_BESIDE_LATER_READER, 0);
+  directory_case("snoop_after_state_lost", SNOOP_AFTER_STATE_LOST, 0);
+
+  // forbidden: S without another sharer, snoops to cores that hold nothing, holders not snooped
+  directory_case("shared_without_sharer", SHARED_WITHOUT_SHARER, 1);
+  directory_case("shared_after_eviction", SHARED_AFTER_EVICTION, 1);
+  directory_case("snoop_after_eviction", SNOOP_AFTER_EVICTION, 1);
+  directory_case("snoop_to_no_holder", SNOOP_TO_NO_HOLDER, 1);
+  directory_case("downgrade_to_sharer", DOWNGRADE_TO_SHARER, 1);
+  directory_case("write_past_holder", WRITE_PAST_HOLDER, 1);
+  directory_case("uncached_past_owner", UNCACHED_PAST_OWNER, 1);
+
+  // allowed: garbage after a write error, where no later write defined the word
+  memory_case("read_after_write_error", 0, 0, 0, 1, 0);
+  memory_case("read_after_partial_rewrite", 1, 1, 0, 1, 0);
+  memory_case("read_after_rewrite", 2, 1, 0, 1, 0);
+  memory_case("uncached_read_across_rewrite", 2, 0, 1, 0, 0);
+
+  // forbidden: garbage in words that a full write defined before the read's lookup
+  memory_case("read_misses_rewrite", 2, 0, 0, 1, 1);
+  memory_case("shared_read_misses_rewrite", 2, 0, 0, 0, 1);
 
   return failures != 0;
 }
