@@ -1,9 +1,6 @@
-// Directory rules of the grant table as the ports show them. Built as part of yl2_ref.c.
-//
-// A core's sharer bit is written at the lookup of a request, which lies somewhere between the
-// request's issue and its grant, so the model keeps for each core the cycles in which the bit
-// may be set (sharer_from onwards, or up to sharer_until for the last such stretch) and the
-// cycle from which it is certainly set (held_since, the grant that installed the line).
+// Sharer state of the grant table as the ports show it, built as part of yl2_ref.c. A sharer
+// bit is written at the lookup of a request, some cycle between its issue and its grant, so each
+// core keeps the cycles in which its bit may be set and the cycle from which it is surely set.
 
 static int evicting(int core, uint64_t line) {
   request_t *request = find_request(core, line);
