@@ -1425,7 +1425,7 @@ void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
 
 // A writeback answered with an error leaves the line's memory value undefined, and the L2 may
 // read it back from there, so the line is not checked until it is written again.
-void yl2_ref_write_error(long long line) {
+void yl2_ref_line_undefined(long long line) {
   line_t *entry = find_line((uint64_t)line, 1);
   entry->undefined = (1u << WORDS) - 1;
   trace_words(entry->line, -1, "write error, memory value undefined", NULL);

@@ -449,7 +449,7 @@ module tb_axi_mem (
         b_shown  = 1'b0;
         writes_outstanding--;
         writes_answered++;
-        if (b_current.resp != RESP_OKAY) tb_pkg::yl2_ref_write_error(longint'(b_current.line));
+        if (b_current.resp != RESP_OKAY) tb_pkg::yl2_ref_line_undefined(longint'(b_current.line));
         if (b_current.deferred) begin
           line_data[b_current.line] = b_current.data;
           line_poison[b_current.line] = b_current.poison;

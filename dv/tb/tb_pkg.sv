@@ -138,7 +138,7 @@ package tb_pkg;
     input longint line,
     input int beats
   );
-  import "DPI-C" function void yl2_ref_write_error(input longint line);
+  import "DPI-C" function void yl2_ref_line_undefined(input longint line);
   import "DPI-C" function void yl2_ref_state_lost(input longint line);
   import "DPI-C" function void yl2_ref_final(
     input longint line,

@@ -16,7 +16,7 @@ int yl2_io_write_open(long long line_in, const svBitVecVal *data, const svBitVec
 void yl2_io_write_commit(long long line_in, int slot);
 void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, int slverr,
                        long long from);
-void yl2_ref_write_error(long long line);
+void yl2_ref_line_undefined(long long line);
 void yl2_ref_state_lost(long long line);
 
 enum { READ_SHARED, READ_UNIQUE, UPGRADE, EVICT_CLEAN, EVICT_DIRTY, READ_UNCACHED, WRITE_UNCACHED,
@@ -409,13 +409,15 @@ static void directory_case(const char *name, int variant, int want_error) {
 // A writeback of the line is answered with an error at 50. Core 3 may then write words 0 to 3
 // (rewrite 1) or the whole line (rewrite 2), issued at 55 and granted at 58. Core 2 reads the
 // line with ReadShared or ReadUncached, issued at 52 or at 60 (late) and granted at 70, and sees
-// garbage in every word except those the write covered where it shows the write.
+// garbage in every word except those the write covered where it shows the write. With `other`
+// the read goes to the next line, whose memory value is intact.
 static void memory_case(const char *name, int rewrite, int shows_write, int uncached, int late,
-                        int want_error) {
+                        int other, int want_error) {
   line_value_t data;
   line_value_t seen;
   svBitVecVal mask[2];
   int opcode = uncached ? READ_UNCACHED : READ_SHARED;
+  uint64_t line = other ? ERROR_LINE + 1 : ERROR_LINE;
 
   yl2_ref_init(1, 1);
   for (int word = 0; word < WORDS; word++) {
@@ -426,9 +428,9 @@ static void memory_case(const char *name, int rewrite, int shows_write, int unca
   if (rewrite && shows_write) apply_write(&seen, &data, mask);
 
   at(50);
-  yl2_ref_write_error((long long)ERROR_LINE);
+  yl2_ref_line_undefined((long long)ERROR_LINE);
   at(late ? 60 : 52);
-  issue(2, opcode, ERROR_LINE << 6, NULL, NULL, 0, 0);
+  issue(2, opcode, line << 6, NULL, NULL, 0, 0);
   if (rewrite) {
     at(55);
     issue(3, WRITE_UNCACHED, ERROR_LINE << 6, &data, mask, 0, 0);
@@ -436,7 +438,7 @@ static void memory_case(const char *name, int rewrite, int shows_write, int unca
     grant(3, ERROR_LINE, WRITE_UNCACHED, GNT_I, NULL);
   }
   at(70);
-  grant(2, ERROR_LINE, opcode, uncached ? GNT_I : GNT_E, &seen);
+  grant(2, line, opcode, uncached ? GNT_I : GNT_E, &seen);
   expect(name, want_error);
 }
 
@@ -487,14 +489,16 @@ int main(void) {
   directory_case("uncached_past_owner", UNCACHED_PAST_OWNER, 1);
 
   // allowed: garbage after a write error, where no later write defined the word
-  memory_case("read_after_write_error", 0, 0, 0, 1, 0);
-  memory_case("read_after_partial_rewrite", 1, 1, 0, 1, 0);
-  memory_case("read_after_rewrite", 2, 1, 0, 1, 0);
-  memory_case("uncached_read_across_rewrite", 2, 0, 1, 0, 0);
+  memory_case("read_after_write_error", 0, 0, 0, 1, 0, 0);
+  memory_case("read_after_partial_rewrite", 1, 1, 0, 1, 0, 0);
+  memory_case("read_after_rewrite", 2, 1, 0, 1, 0, 0);
+  memory_case("uncached_read_across_rewrite", 2, 0, 1, 0, 0, 0);
 
-  // forbidden: garbage in words that a full write defined before the read's lookup
-  memory_case("read_misses_rewrite", 2, 0, 0, 1, 1);
-  memory_case("shared_read_misses_rewrite", 2, 0, 0, 0, 1);
+  // forbidden: garbage in words that a full write defined before the read's lookup, or in
+  // another line
+  memory_case("read_misses_rewrite", 2, 0, 0, 1, 0, 1);
+  memory_case("shared_read_misses_rewrite", 2, 0, 0, 0, 0, 1);
+  memory_case("other_line_still_checked", 0, 0, 0, 1, 1, 1);
 
   return failures != 0;
 }
