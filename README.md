@@ -226,14 +226,13 @@ Failing top-level runs (listed in `dv/tests/known_issues.txt`, 3 of 117):
   forwards that should hold the writeback buffer's read port never start. The
   300-cycle wait is the test's own figure, not the specification's.
 
-Failing runs of the soak list (`dv/tests/soak.txt`, outside CI, also in
-`dv/tests/known_issues.txt`): `io_random` at 128 sets with seeds 201 and 204,
-`io_random_small` at 128 sets with seed 201 and at 32 sets with seed 301. In
-each an I/O read returns a line that fits a legal order of the line's writes,
-and the reference model's I/O read check reports data outside its window
-because it orders writes by the arrival of their grant or B response. They
-were found before the reference model's ordering fixes of this landing and
-have not been run with them.
+The four soak runs that failed in the I/O read check (`io_random` at 128 sets
+with seeds 201 and 204, `io_random_small` at 128 sets with seed 201 and at 32
+sets with seed 301) pass. Seed 301 at 32 sets passes with the ordering fixes
+of the previous landing. The three runs at 128 sets returned I/O reads that
+lie between two writes of the line whose grants or B responses arrived in the
+other order, and they pass since the model places an I/O read's line request
+at one point of its window, as it places a ReadUncached.
 
 Targets and features not yet met:
 
@@ -396,9 +395,7 @@ Weaknesses found and not yet fixed:
   or 128 sets (its 128 lines spread over many sets), so victims and
   writebacks under traffic come only from `random_small`; the random tests
   never issue a prefetch, never send a full-line WriteUncached, inject no
-  memory errors and use no scrub or maintenance; the reference model does not
-  check the S or E state of a ReadShared grant or the kind and targets of a
-  snoop; inclusion is checked in one direction and only at idle points (every
+  memory errors and use no scrub or maintenance; inclusion is checked in one direction and only at idle points (every
   8,000 cycles); no random test uses tag bits beyond about bit 17.
 - The completion write bound of 25 cycles is a hand count, asserted in
   simulation but not proved. A fill can wait for a fill buffer credit before
@@ -427,8 +424,14 @@ Weaknesses found and not yet fixed:
   detected. In a standalone check of the model on random
   legal histories, about 1 in 400 histories of eight overlapping operations
   was failed falsely.
-- `wb_b_error` relies on the memory model storing the data of a write answered
-  with SLVERR, which the specification does not require.
+- After a writeback answered with an error, the reference model does not
+  check the line's words until a store or a whole-word write gives them a
+  value again, so the values that `wb_b_error` reads after its error B are
+  not checked.
+- The reference model sees a directory lookup only through the window from a
+  request's issue to its grant, so it accepts S or E for a ReadShared whose
+  window overlaps another core's request or eviction of the line, and it
+  cannot tie a snoop to the request that caused it (`dv/tb/README.rst`).
 - `flush_hot_set` checks that the flush completes and prints its time; the
   per-set bound counts cycles that the ports do not show and is asserted
   inside the banks.
