@@ -64,6 +64,7 @@ module tb_axi_mem (
   bit commit_at_b = 1'b0;
 
   longint clock_count = 0;
+  longint garbage_sequence = 0;
 
   // statistics
   longint cycles = 0;
@@ -141,6 +142,17 @@ module tb_axi_mem (
       logic [47:0] address;
       address = {line, 6'd0} + 48'(8 * word);
       value[64*word+:64] = {16'hC0DE, address};
+    end
+    return value;
+  endfunction
+
+  // a write answered with an error leaves the line undefined, so memory takes words that no
+  // requester wrote
+  function automatic logic [511:0] garbage_line();
+    logic [511:0] value;
+    for (int word = 0; word < 8; word++) begin
+      garbage_sequence++;
+      value[64*word+:64] = {16'hE44E, 48'(garbage_sequence)};
     end
     return value;
   endfunction
@@ -329,10 +341,6 @@ module tb_axi_mem (
       write_resp_t response;
       address = aw_queue.pop_front();
       data = w_queue.pop_front();
-      if (!commit_at_b) begin
-        line_data[address.line] = data.data;
-        line_poison[address.line] = data.poison;
-      end
 
       response.id = address.id;
       response.line = address.line;
@@ -345,7 +353,13 @@ module tb_axi_mem (
       response.deferred = commit_at_b;
       if ((err_pct > 0 && chance(err_pct)) || error_b_line.exists(address.line)) begin
         response.resp = RESP_SLVERR;
+        response.data = garbage_line();
+        response.poison = 2'b00;
         write_errors++;
+      end
+      if (!commit_at_b) begin
+        line_data[address.line] = response.data;
+        line_poison[address.line] = response.poison;
       end
       b_queue.push_back(response);
     end

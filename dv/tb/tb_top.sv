@@ -432,6 +432,9 @@ module tb_top;
       .m_axi_arready(m_axi_arready)
   );
 
+  // request ages against the end-to-end bound
+  tb_age_check u_age_check (.*);
+
   // cycle count, stepped on the falling edge so every model sees one value per cycle
   longint cycle_count = 0;
   int idle_cycles = 0;

@@ -35,6 +35,99 @@
     end
   end
 
+  // one request of one core followed from acceptance to grant, with its fill, the sharer's snoop
+  // response and the hit grants of its core that overtake it
+  localparam int PROGRESS_BANK = 0;
+  localparam int PROGRESS_STREAM_SETS = 16;
+  localparam int PROGRESS_WINDOW = 4000;
+  localparam int PROGRESS_RELEASE_LIMIT = 20000;
+
+  // Four grant-with-data credits per core and bank are shared by the hits and the miss. Once the
+  // miss wants a credit, at most four hits hold one and three more can be granted while its own
+  // array read is queued.
+  localparam int PROGRESS_GNTD_CREDITS = 4;
+  localparam int PROGRESS_HITS_AHEAD = 2 * PROGRESS_GNTD_CREDITS - 1;
+
+  bit progress_watch_on = 1'b0;
+  int progress_watch_core;
+  logic [41:0] progress_watch_line;
+  int progress_watch_sharer;
+  longint progress_watch_accept;
+  longint progress_watch_fill;
+  longint progress_watch_snoop;
+  longint progress_watch_grant;
+  longint progress_hit_grants;
+  longint progress_fill_hits;
+  longint progress_stream_grants;
+  bit progress_watch_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progress_watch_beat = 1'b0;
+    end else if (progress_watch_on) begin
+      int core;
+      core = progress_watch_core;
+      if (core_req_valid[core] && core_req_ready[core]) begin
+        if (!progress_watch_beat && core_req_addr[core*48+6+:42] == progress_watch_line &&
+            progress_watch_accept < 0)
+          progress_watch_accept = cycle_count;
+        progress_watch_beat = !core_req_last[core];
+      end
+      if (core_gnt_valid[core] && core_gnt_ready[core] && core_gnt_last[core]) begin
+        if (core_gnt_line[core*42+:42] == progress_watch_line) begin
+          if (progress_watch_grant < 0) progress_watch_grant = cycle_count;
+        end else if (int'(core_gnt_line[core*42+:2]) == PROGRESS_BANK) begin
+          progress_hit_grants++;
+        end
+      end
+      if (m_axi_rvalid[PROGRESS_BANK] && m_axi_rready[PROGRESS_BANK] &&
+          m_axi_rlast[PROGRESS_BANK] && progress_watch_fill < 0 &&
+          progress_read_lines[PROGRESS_BANK*32+int'(m_axi_rid[PROGRESS_BANK*5+:5])] ==
+          progress_watch_line) begin
+        progress_watch_fill = cycle_count;
+        progress_fill_hits = progress_hit_grants;
+      end
+      if (progress_watch_sharer >= 0 && core_srsp_valid[progress_watch_sharer] &&
+          core_srsp_ready[progress_watch_sharer] && core_srsp_last[progress_watch_sharer] &&
+          core_srsp_line[progress_watch_sharer*42+:42] == progress_watch_line)
+        progress_watch_snoop = cycle_count;
+      for (int source = 0; source < CORES; source++)
+        if (source != core && core_gnt_valid[source] && core_gnt_ready[source] &&
+            core_gnt_last[source] && !core_gnt_has_data[source])
+          progress_stream_grants++;
+    end
+  end
+
+  // Core 0 takes a grant only in a window that opens a fixed number of cycles after the first R
+  // beat of every third fill of another core, so its credits come back in the cycles in which the
+  // fill stage takes a credit for that fill.
+  bit progress_steal_on = 1'b0;
+  int progress_steal_offset;
+  int progress_steal_every;
+  int progress_steal_fills;
+  logic [63:0] progress_steal_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progress_steal_open = '0;
+      progress_steal_fills = 0;
+    end else if (progress_steal_on) begin
+      progress_steal_open = progress_steal_open >> 1;
+      if (m_axi_rvalid[PROGRESS_BANK] && m_axi_rready[PROGRESS_BANK] &&
+          !m_axi_rlast[PROGRESS_BANK] &&
+          progress_read_lines[PROGRESS_BANK*32+int'(m_axi_rid[PROGRESS_BANK*5+:5])] !=
+          progress_watch_line) begin
+        progress_steal_fills++;
+        if (progress_steal_fills % progress_steal_every == 0) begin
+          progress_steal_open[progress_steal_offset] = 1'b1;
+          progress_steal_open[progress_steal_offset+1] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) if (progress_steal_on) grant_hold[0] = !progress_steal_open[0];
+
   // writes of the full-cache lines during a flush, to follow the walk from set to set
   bit progress_walk_on = 1'b0;
   longint progress_walk_aw[int];
@@ -516,8 +609,249 @@
           fail(0, $sformatf("bank %0d scrubbed too few sites beside the maintenance", bank));
     endtask
 
+    // credit starvation and dataless grant starvation
+
+    static function void watch(input int core, input logic [41:0] line, input int sharer);
+      progress_watch_core = core;
+      progress_watch_line = line;
+      progress_watch_sharer = sharer;
+      progress_watch_accept = -1;
+      progress_watch_fill = -1;
+      progress_watch_snoop = -1;
+      progress_watch_grant = -1;
+      progress_hit_grants = 0;
+      progress_fill_hits = 0;
+      progress_stream_grants = 0;
+      progress_watch_on = 1'b1;
+    endfunction
+
+    static function logic [41:0] stream_line(input int set_base);
+      progress_next_tag++;
+      return make_line(PROGRESS_BANK, PROGRESS_STREAM_SETS + set_base % (SETS - PROGRESS_STREAM_SETS),
+                       progress_next_tag, SET_BITS);
+    endfunction
+
+    // misses of cores 1 to 7 keep the fill stage of the bank taking grant credits
+    static function void top_up_misses();
+      for (int core = 1; core < CORES; core++)
+        if (cmd_queue[core].size() < 2)
+          push(core, CMD_LOAD, {stream_line(int'($urandom_range(SETS - 1))), 3'(core), 3'd0});
+    endfunction
+
+    // The stream of read hits stops once the miss has waited a whole window, to see whether its
+    // grant then follows.
+    static task credit_round(input int ready_pct, input int offset,
+                             input logic [41:0] hot[PROGRESS_STREAM_SETS], inout int next_hot,
+                             output string result, output bit starved);
+      logic [41:0] miss;
+      longint start;
+      longint hits;
+      longint after_fill;
+      string throttle;
+      if (offset < 0) begin
+        grant_ready_pct[0] = ready_pct;
+        throttle = $sformatf("grant ready %0d%%", ready_pct);
+      end else begin
+        grant_ready_pct[0] = 100;
+        progress_steal_offset = offset;
+        progress_steal_every = 3;
+        progress_steal_on = 1'b1;
+        throttle = $sformatf("grants taken %0d cycles after every third fill", offset);
+      end
+      for (int count = 0; count < 300; count++) begin
+        @(negedge clk);
+        top_up_misses();
+        if (cmd_queue[0].size() < 2) begin
+          push(0, CMD_READ_UNCACHED, {hot[next_hot % PROGRESS_STREAM_SETS], 3'(next_hot % 8), 3'd0});
+          next_hot++;
+        end
+      end
+
+      miss = stream_line(int'($urandom_range(SETS - 1)));
+      watch(0, miss, -1);
+      @(negedge clk);
+      push(0, CMD_LOAD, {miss, 6'd0});
+      start = cycle_count;
+      while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_WINDOW)) begin
+        @(negedge clk);
+        top_up_misses();
+        if (cmd_queue[0].size() < 2) begin
+          push(0, CMD_READ_UNCACHED, {hot[next_hot % PROGRESS_STREAM_SETS], 3'(next_hot % 8), 3'd0});
+          next_hot++;
+        end
+      end
+      starved = progress_watch_grant < 0;
+      hits = progress_hit_grants;
+      after_fill = progress_watch_fill >= 0 ? progress_hit_grants - progress_fill_hits : -1;
+
+      // the hits stop and the misses of the other cores go on
+      progress_steal_on = 1'b0;
+      grant_hold[0] = 1'b0;
+      start = cycle_count;
+      while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_RELEASE_LIMIT)) begin
+        @(negedge clk);
+        top_up_misses();
+      end
+      if (progress_watch_grant >= 0 && !starved) after_fill = progress_hit_grants - progress_fill_hits;
+      result = $sformatf(
+          "%s: miss %h accepted at cycle %0d, last R beat at %0d, granted at %0d, %0d hit grants of core 0 from bank %0d after the last R beat (%0d in the window)",
+          throttle, {miss, 6'd0}, progress_watch_accept, progress_watch_fill, progress_watch_grant,
+          after_fill, PROGRESS_BANK, hits);
+      $display("PROGRESS credit steal, %s", result);
+      if (!starved && progress_watch_fill >= 0 && after_fill > longint'(PROGRESS_HITS_AHEAD)) begin
+        starved = 1'b1;
+        result = {result, $sformatf(", more than %0d", PROGRESS_HITS_AHEAD)};
+      end
+      if (progress_watch_grant < 0) result = {result, ", never granted"};
+      progress_watch_on = 1'b0;
+    endtask
+
+    // Core 0 reads lines of one bank that the L2 holds and takes its grants slowly, while a miss of
+    // core 0 to the same bank waits for a grant credit and cores 1 to 7 keep fills arriving.
+    static task test_gnt_credit_steal();
+      logic [41:0] hot[PROGRESS_STREAM_SETS];
+      int settings[3];
+      string results[$];
+      int next_hot;
+      int failed;
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 8, 100, 1'b1, 1'b0);
+      for (int index = 0; index < PROGRESS_STREAM_SETS; index++) begin
+        progress_next_tag++;
+        hot[index] = make_line(PROGRESS_BANK, index, progress_next_tag, SET_BITS);
+        push_write(1 + index % 7, {hot[index], 6'd0}, '1, 1'b1);
+      end
+      wait_idle(32);
+
+      // the other cores hold every line they read and keep at most 28 misses in the bank
+      for (int core = 1; core < CORES; core++) begin
+        capacity[core] = 100_000;
+        max_outstanding[core] = 4;
+      end
+
+      settings[0] = 50;
+      settings[1] = 25;
+      settings[2] = 10;
+      next_hot = 0;
+      failed = 0;
+      foreach (settings[index]) begin
+        string result;
+        bit starved;
+        credit_round(settings[index], -1, hot, next_hot, result, starved);
+        if (starved) begin
+          failed++;
+          results.push_back(result);
+        end
+      end
+      for (int offset = 0; offset < 8; offset++) begin
+        string result;
+        bit starved;
+        credit_round(100, offset, hot, next_hot, result, starved);
+        if (starved) begin
+          failed++;
+          results.push_back(result);
+        end
+      end
+      grant_ready_pct[0] = 100;
+      wait_idle(32);
+      foreach (results[index]) fail(0, {"miss of core 0 starved of grant credits, ", results[index]});
+    endtask
+
+    // sources 1 to 8 each keep one-beat WriteUncached hits on lines no L1 holds coming to the bank
+    static function void top_up_writes(input logic [41:0] lines[CORES][PROGRESS_STREAM_SETS],
+                                       inout int next[CORES]);
+      for (int source = 1; source < CORES; source++)
+        if (cmd_queue[source].size() < 2) begin
+          int word;
+          word = next[source] % 8;
+          push_write(source, {lines[source][next[source] % PROGRESS_STREAM_SETS], 3'(word), 3'd0},
+                     64'hFF << (8 * word), 1'b0);
+          next[source]++;
+        end
+      if (u_io.commands.size() < 2) begin
+        void'(io_push_write(next[0] % 16, {lines[0][next[0] % PROGRESS_STREAM_SETS], 6'd0} +
+                            (next[0] % 2 == 1 ? 48'd32 : 48'd0), 0, 5, 2'd1, 0));
+        next[0]++;
+      end
+    endfunction
+
+    // An Upgrade from a sharer of a line that another L1 shares needs a snoop, and its grant without
+    // data leaves from a miss entry while every lookup of the bank grants a WriteUncached hit.
+    static task test_gntn_starve();
+      logic [41:0] lines[CORES][PROGRESS_STREAM_SETS];
+      int next[CORES];
+      int sharers[3];
+      string results[$];
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      u_io.aw_pct = 100;
+      u_io.w_pct = 100;
+      u_io.bready_pct = 100;
+      u_io.max_writes = 8;
+
+      // lines of the stream, present, dirty and held by no L1 (lines[0] for the I/O port)
+      for (int source = 0; source < CORES; source++) begin
+        next[source] = 0;
+        for (int index = 0; index < PROGRESS_STREAM_SETS; index++) begin
+          progress_next_tag++;
+          lines[source][index] = make_line(PROGRESS_BANK, 4 * source + index % 4 + 32 * (index / 4),
+                                           progress_next_tag, SET_BITS);
+          push_write(source, {lines[source][index], 6'd0}, '1, 1'b1);
+        end
+      end
+      wait_idle(32);
+
+      sharers[0] = 1;
+      sharers[1] = 4;
+      sharers[2] = 7;
+      foreach (sharers[round]) begin
+        logic [41:0] line;
+        longint start;
+        bit starved;
+        string result;
+        line = stream_line(3 + 64 * round);
+        push(sharers[round], CMD_LOAD, {line, 6'd0});
+        wait_idle(16);
+        push(0, CMD_LOAD, {line, 6'd0});
+        wait_idle(16);
+        if (yl2_ref_l1_state(0, longint'(line)) != ST_S ||
+            yl2_ref_l1_state(sharers[round], longint'(line)) != ST_S)
+          fail({line, 6'd0}, "set-up: the line is not shared by core 0 and its other sharer");
+
+        for (int count = 0; count < 300; count++) begin
+          @(negedge clk);
+          top_up_writes(lines, next);
+        end
+        watch(0, line, sharers[round]);
+        push(0, CMD_STORE, {line, 3'(round), 3'd0});
+        start = cycle_count;
+        while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_WINDOW)) begin
+          @(negedge clk);
+          top_up_writes(lines, next);
+        end
+        starved = progress_watch_grant < 0;
+        result = $sformatf(
+            "Upgrade of line %h from core 0 with core %0d sharing: accepted at cycle %0d, snoop answered at %0d, granted at %0d, %0d grants without data to sources 1 to 7 meanwhile",
+            {line, 6'd0}, sharers[round], progress_watch_accept, progress_watch_snoop,
+            progress_watch_grant, progress_stream_grants);
+        start = cycle_count;
+        while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_RELEASE_LIMIT))
+          @(negedge clk);
+        if (starved)
+          result = {result, $sformatf(", granted at %0d once the stream stopped", progress_watch_grant)};
+        $display("PROGRESS dataless grant, %s", result);
+        if (starved) results.push_back(result);
+        progress_watch_on = 1'b0;
+        wait_idle(16);
+        if (yl2_ref_l1_state(0, longint'(line)) < ST_E)
+          fail({line, 6'd0}, "Upgrade not granted E");
+      end
+      foreach (results[index]) fail(0, {"grant without data starved, ", results[index]});
+    endtask
+
   endclass
 
+  `TB_TEST(gnt_credit_steal, progress_tests::test_gnt_credit_steal())
+  `TB_TEST(gntn_starve, progress_tests::test_gntn_starve())
   `TB_TEST(same_set_back_to_back, progress_tests::test_same_set_back_to_back())
   `TB_TEST(flush_hot_set, progress_tests::test_flush_hot_set())
   // the sites are read every four cycles while a test watches them

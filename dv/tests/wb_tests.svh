@@ -103,7 +103,11 @@
 
     // memory controls of one bank
 
+    // A held B is outside the conditions of the end-to-end bound, so the age check waits for the
+    // release.
     static function void mem_hold_line(input int bank, input logic [41:0] line, input bit hold);
+      if (hold) u_age_check.pause();
+      else u_age_check.resume();
       case (bank)
         0: gen_mem[0].u_mem.hold_line(line, hold);
         1: gen_mem[1].u_mem.hold_line(line, hold);
@@ -306,6 +310,16 @@
       for (int bank = 0; bank < BANKS; bank++) mem_commit_at_b(bank, 1'b0);
     endtask
 
+    // Memory holds garbage for a line whose writeback was answered with an error, so the line is
+    // not read again until a core has written all of it.
+    static task define_again(input logic [47:0] addr, input int core);
+      push_write(core, addr, '1, 1'b1);
+      wait_idle(32);
+      push((core + 1) % CORES, CMD_LOAD, addr);
+      push((core + 2) % CORES, CMD_READ_UNCACHED, {addr[47:6], 6'd32});
+      wait_idle(32);
+    endtask
+
     // a writeback answered with SLVERR is logged and the bank goes on
     static task test_wb_b_error();
       logic [47:0] first;
@@ -340,12 +354,7 @@
         csr_tests::csr_check_irq("writeback answered with SLVERR");
       end
       mem_hold_line(1, first[47:6], 1'b0);
-
-      // memory took the data with the error, so the line still reads its latest value
-      push(3, CMD_EVICT, first);
-      push(4, CMD_LOAD, first);
-      push(5, CMD_READ_UNCACHED, first);
-      wait_idle(32);
+      define_again(first, 4);
 
       // a second error keeps the first in the log and sets overflow
       second = fresh(1, 29, 5);
@@ -357,8 +366,7 @@
                                 "second writeback answered with SLVERR");
       csr_tests::csr_expect("IRQ_STATUS", (32'h1 << CSR_IRQ_MEM_WRITE) |
                             (32'h1 << CSR_IRQ_OVERFLOW), 32'h7F, "second write error");
-      push(6, CMD_LOAD, second);
-      wait_idle(32);
+      define_again(second, 6);
 
       // after the clear the bank writes back normally
       csr_tests::csr_write("ERR_LOG", 32'h1);
@@ -403,6 +411,7 @@
       wb_outstanding_peak[0] = 0;
       wb_evict_wait_peak = 0;
       start = cycle_count;
+      u_age_check.pause();
       memory_hold_b(0, 1'b1);
       if (stream) stream_stores(24);
       run_cycles(hold_cycles);
@@ -431,6 +440,7 @@
       answered = mem_answered(0);
       writes_before = wb_aw_total[0];
       memory_hold_b(0, 1'b0);
+      u_age_check.resume();
       run_cycles(2000);
       $display("WB %s: after the release %0d B and %0d new writes in 2000 cycles", what,
                mem_answered(0) - answered, wb_aw_total[0] - writes_before);
