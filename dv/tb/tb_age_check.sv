@@ -4,7 +4,8 @@ module tb_age_check
     parameter int REQUEST_BOUND = 2000,
     parameter int IO_BOUND = 2000,
     parameter int IO_LINE_CYCLES = 64,
-    parameter int EVICT_CROSSBAR_WAIT = 3 * (CORES - 1)
+    parameter int EVICT_CROSSBAR_WAIT = 3 * (CORES - 1),
+    parameter int CLOSED_LIMIT = 64
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -44,10 +45,11 @@ module tb_age_check
     longint lines;
   } io_open_t;
 
-  // exempt for a whole run whose environment does not meet the bound's conditions, paused by a
-  // test while it holds the memory or an L1 on purpose
+  // exempt for a whole run whose environment does not meet the bound's conditions, and paused
+  // while a knob holds a port closed
   bit exempt = 1'b0;
   bit paused = 1'b0;
+  int closed_cycles = 0;
   longint resumed = 0;
   int failures = 0;
 
@@ -55,7 +57,6 @@ module tb_age_check
   longint core_start[logic [44:0]];
   logic [3:0] core_opcode[logic [44:0]];
   bit core_second_beat[CORES];
-  bit gnt_second_beat[CORES];
 
   // I/O transactions open, oldest first per ID
   io_open_t reads_open[16][$];
@@ -70,16 +71,6 @@ module tb_age_check
   longint io_seen = 0;
 
   initial if ($test$plusargs("no_age_check")) exempt = 1'b1;
-
-  function automatic void pause();
-    paused = 1'b1;
-  endfunction
-
-  // ages restart at the resume, because the wait before it was not under the bound's conditions
-  function automatic void resume();
-    if (paused) resumed = cycle;
-    paused = 1'b0;
-  endfunction
 
   function automatic longint since(input longint start);
     return cycle - (start > resumed ? start : resumed);
@@ -101,10 +92,7 @@ module tb_age_check
   function automatic void clear();
     core_start.delete();
     core_opcode.delete();
-    for (int core = 0; core < CORES; core++) begin
-      core_second_beat[core] = 1'b0;
-      gnt_second_beat[core] = 1'b0;
-    end
+    for (int core = 0; core < CORES; core++) core_second_beat[core] = 1'b0;
     for (int id = 0; id < 16; id++) begin
       reads_open[id].delete();
       writes_open[id].delete();
@@ -125,7 +113,7 @@ module tb_age_check
           if (core_start.exists(key)) begin
             longint age;
             int opcode;
-            age = cycle - core_start[key];
+            age = since(core_start[key]);
             opcode = int'(core_opcode[key]);
             if (age > core_peak[opcode]) core_peak[opcode] = age;
             core_start.delete(key);
@@ -164,12 +152,12 @@ module tb_age_check
       if (s_axi_rvalid && s_axi_rready && s_axi_rlast && reads_open[s_axi_rid].size() > 0) begin
         io_open_t entry;
         entry = reads_open[s_axi_rid].pop_front();
-        if (cycle - entry.start > io_read_peak) io_read_peak = cycle - entry.start;
+        if (since(entry.start) > io_read_peak) io_read_peak = since(entry.start);
       end
       if (s_axi_bvalid && s_axi_bready && writes_open[s_axi_bid].size() > 0) begin
         io_open_t entry;
         entry = writes_open[s_axi_bid].pop_front();
-        if (cycle - entry.start > io_write_peak) io_write_peak = cycle - entry.start;
+        if (since(entry.start) > io_write_peak) io_write_peak = since(entry.start);
       end
     end
   end

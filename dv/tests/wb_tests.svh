@@ -103,11 +103,7 @@
 
     // memory controls of one bank
 
-    // A held B is outside the conditions of the end-to-end bound, so the age check waits for the
-    // release.
     static function void mem_hold_line(input int bank, input logic [41:0] line, input bit hold);
-      if (hold) u_age_check.pause();
-      else u_age_check.resume();
       case (bank)
         0: gen_mem[0].u_mem.hold_line(line, hold);
         1: gen_mem[1].u_mem.hold_line(line, hold);
@@ -411,7 +407,6 @@
       wb_outstanding_peak[0] = 0;
       wb_evict_wait_peak = 0;
       start = cycle_count;
-      u_age_check.pause();
       memory_hold_b(0, 1'b1);
       if (stream) stream_stores(24);
       run_cycles(hold_cycles);
@@ -440,7 +435,6 @@
       answered = mem_answered(0);
       writes_before = wb_aw_total[0];
       memory_hold_b(0, 1'b0);
-      u_age_check.resume();
       run_cycles(2000);
       $display("WB %s: after the release %0d B and %0d new writes in 2000 cycles", what,
                mem_answered(0) - answered, wb_aw_total[0] - writes_before);
