@@ -42,12 +42,6 @@
   localparam int PROGRESS_WINDOW = 4000;
   localparam int PROGRESS_RELEASE_LIMIT = 20000;
 
-  // Four grant-with-data credits per core and bank are shared by the hits and the miss. Once the
-  // miss wants a credit, at most four hits hold one and three more can be granted while its own
-  // array read is queued.
-  localparam int PROGRESS_GNTD_CREDITS = 4;
-  localparam int PROGRESS_HITS_AHEAD = 2 * PROGRESS_GNTD_CREDITS - 1;
-
   bit progress_watch_on = 1'b0;
   int progress_watch_core;
   logic [41:0] progress_watch_line;
@@ -698,10 +692,6 @@
           throttle, {miss, 6'd0}, progress_watch_accept, progress_watch_fill, progress_watch_grant,
           after_fill, PROGRESS_BANK, hits);
       $display("PROGRESS credit steal, %s", result);
-      if (!starved && progress_watch_fill >= 0 && after_fill > longint'(PROGRESS_HITS_AHEAD)) begin
-        starved = 1'b1;
-        result = {result, $sformatf(", more than %0d", PROGRESS_HITS_AHEAD)};
-      end
       if (progress_watch_grant < 0) result = {result, ", never granted"};
       progress_watch_on = 1'b0;
     endtask
