@@ -185,6 +185,9 @@ module yl2_mshr_sva #(
   assert property (ms_dreq_valid && !dt_ms_ready |=> ms_dreq_valid && $stable(ms_dreq_gnt_hdr));
   gntn_stable :
   assert property (ms_gntn_valid && !tp_gntn_ready |=> ms_gntn_valid && $stable(ms_gntn_hdr));
+  // T4 grants keep an entry's dataless grant off the lane for at most six cycles
+  gntn_lane_wait :
+  assert property (ms_gntn_valid && !tp_gntn_ready [* 6] |=> tp_gntn_ready);
   snp_stable :
   assert property (ms_snp_valid && !sn_snp_ready |=> ms_snp_valid && $stable(
       ms_snp_idx

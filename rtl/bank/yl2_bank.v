@@ -185,6 +185,7 @@ module yl2_bank #(
   wire [   YL2_SRCS-1:0] tp_gntn_avail;
   wire                   ms_gntd_take;
   wire [  YL2_SRC_W-1:0] ms_gntd_dest;
+  wire [   YL2_SRCS-1:0] ms_gntd_wait;
   wire                   ms_gntn_valid;
   wire                   tp_gntn_ready;
   wire [YL2_GNT_HDR_W-1:0] ms_gntn_hdr;
@@ -448,6 +449,7 @@ module yl2_bank #(
       .tp_gntn_avail          (tp_gntn_avail),
       .ms_gntd_take           (ms_gntd_take),
       .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntd_wait           (ms_gntd_wait),
       .ms_gntn_valid          (ms_gntn_valid),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (ms_gntn_hdr),
@@ -535,6 +537,7 @@ module yl2_bank #(
       .tp_gntn_avail          (tp_gntn_avail),
       .ms_gntd_take           (ms_gntd_take),
       .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntd_wait           (ms_gntd_wait),
       .ms_gntn_valid          (ms_gntn_valid),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (ms_gntn_hdr),

@@ -54,6 +54,7 @@ module yl2_mshr #(
     tp_gntn_avail,
     ms_gntd_take,
     ms_gntd_dest,
+    ms_gntd_wait,
     ms_gntn_valid,
     tp_gntn_ready,
     ms_gntn_hdr,
@@ -176,6 +177,7 @@ module yl2_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
   output ms_gntd_take;
   output [YL2_SRC_W-1:0] ms_gntd_dest;
+  output [YL2_SRCS-1:0] ms_gntd_wait;
   output ms_gntn_valid;
   input tp_gntn_ready;
   output [YL2_GNT_HDR_W-1:0] ms_gntn_hdr;
@@ -239,6 +241,7 @@ module yl2_mshr #(
   wire [N-1:0] kind_trans;
   wire [N-1:0] kind_maint;
   wire [N-1:0] src_avail;
+  wire [N-1:0] credit_wait;
   wire [N-1:0] prefetch;
   wire done_gnt;
 
@@ -288,6 +291,7 @@ module yl2_mshr #(
       .kind_trans             (kind_trans),
       .kind_maint             (kind_maint),
       .src_avail              (src_avail),
+      .credit_wait            (credit_wait),
       .prefetch               (prefetch),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
@@ -481,6 +485,8 @@ module yl2_mshr #(
       .kind_maint             (kind_maint),
       .tp_gntd_avail          (tp_gntd_avail),
       .src_avail              (src_avail),
+      .credit_wait            (credit_wait),
+      .ms_gntd_wait           (ms_gntd_wait),
       .prefetch               (prefetch),
       .f1_take                (f1_take),
       .f1_idx                 (f1_idx),

@@ -25,6 +25,7 @@ module yl2_mshr_ctl (
     kind_trans,
     kind_maint,
     src_avail,
+    credit_wait,
     prefetch,
     ms_retire_valid,
     ms_retire_idx,
@@ -125,11 +126,12 @@ module yl2_mshr_ctl (
   output reg [N-1:0] kind_trans;
   output reg [N-1:0] kind_maint;
   input [N-1:0] src_avail;
+  output reg [N-1:0] credit_wait;
   input [N-1:0] prefetch;
 
   // retirement and completion
-  output reg ms_retire_valid;
-  output reg [YL2_MSHR_W-1:0] ms_retire_idx;
+  output ms_retire_valid;
+  output [YL2_MSHR_W-1:0] ms_retire_idx;
   output ms_cmp_valid;
   input tp_cmp_ready;
   output [YL2_MSHR_W-1:0] ms_cmp_idx;
@@ -183,8 +185,8 @@ module yl2_mshr_ctl (
   output rd_load;
   output rd_direct;
   output [YL2_MSHR_W-1:0] rd_gidx;
-  output reg rls_any;
-  output reg [YL2_MSHR_W-1:0] rls_gidx;
+  output rls_any;
+  output [YL2_MSHR_W-1:0] rls_gidx;
   output dreq_load;
   output [YL2_MSHR_W-1:0] dreq_gidx;
   output gntn_load;
@@ -295,8 +297,9 @@ module yl2_mshr_ctl (
       want_snp[e] = act_q[e] && snp_need_q[e];
       want_rd[e] = act_q[e] && rd_need_q[e] && snp_idle[e];
       want_rls[e] = act_q[e] && rls_need_q[e] && snp_idle[e];
-      want_take[e] = act_q[e] && gnt_q[e] && ent_gdat[e] && !gnt_done_q[e] && !credit_q[e] &&
-          gnt_ready[e] && src_avail[e];
+      credit_wait[e] = act_q[e] && gnt_q[e] && ent_gdat[e] && !gnt_done_q[e] && !credit_q[e] &&
+          gnt_ready[e];
+      want_take[e] = credit_wait[e] && src_avail[e];
       want_dreq[e] = act_q[e] && gnt_q[e] && ent_gdat[e] && !gnt_done_q[e] && !gnt_busy_q[e] &&
           credit_q[e] && gnt_ready[e];
       want_gntn[e] = act_q[e] && gnt_q[e] && !ent_gdat[e] && !gnt_done_q[e] && !gnt_busy_q[e] &&
@@ -482,32 +485,33 @@ module yl2_mshr_ctl (
 
   assign ms_gntd_take = f1_take || take_fire;
 
-  // releases and retirement need no handshake, so the lowest index goes first
-  reg [N-1:0] rls_grant;
-  reg [N-1:0] retire_grant;
+  // releases and retirement need no handshake, so their arbiters move on every grant
+  wire [N-1:0] rls_grant;
+  wire [N-1:0] retire_grant;
 
-  always @(*) begin : release_and_retire
-    integer e;
+  yl2_rr_arb #(
+      .N(N)
+  ) u_rls_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_rls),
+      .advance(rls_any),
+      .grant(rls_grant),
+      .grant_valid(rls_any),
+      .grant_idx(rls_gidx)
+  );
 
-    rls_any = 1'b0;
-    rls_gidx = {YL2_MSHR_W{1'b0}};
-    ms_retire_valid = 1'b0;
-    ms_retire_idx = {YL2_MSHR_W{1'b0}};
-    for (e = N - 1; e >= 0; e = e - 1) begin
-      if (want_rls[e]) begin
-        rls_any  = 1'b1;
-        rls_gidx = e[YL2_MSHR_W-1:0];
-      end
-      if (want_retire[e]) begin
-        ms_retire_valid = 1'b1;
-        ms_retire_idx   = e[YL2_MSHR_W-1:0];
-      end
-    end
-    for (e = 0; e < N; e = e + 1) begin
-      rls_grant[e] = rls_any && rls_gidx == e[YL2_MSHR_W-1:0];
-      retire_grant[e] = ms_retire_valid && ms_retire_idx == e[YL2_MSHR_W-1:0];
-    end
-  end
+  yl2_rr_arb #(
+      .N(N)
+  ) u_retire_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_retire),
+      .advance(ms_retire_valid),
+      .grant(retire_grant),
+      .grant_valid(ms_retire_valid),
+      .grant_idx(ms_retire_idx)
+  );
 
   assign snp_alloc = ent_kind[snp_gidx] == KIND_ALLOC;
 

@@ -20,6 +20,8 @@ module yl2_mshr_gnt (
     kind_maint,
     tp_gntd_avail,
     src_avail,
+    credit_wait,
+    ms_gntd_wait,
     prefetch,
     f1_take,
     f1_idx,
@@ -91,6 +93,8 @@ module yl2_mshr_gnt (
   input [N-1:0] kind_maint;
   input [YL2_SRCS-1:0] tp_gntd_avail;
   output reg [N-1:0] src_avail;
+  input [N-1:0] credit_wait;
+  output reg [YL2_SRCS-1:0] ms_gntd_wait;
   output reg [N-1:0] prefetch;
 
   // entry chosen for each field read
@@ -212,6 +216,19 @@ module yl2_mshr_gnt (
       maint_keeps[e] = kind_maint[e] && ent_gst[e] != YL2_STATE_I;
       src_avail[e] = tp_gntd_avail[ent_src[e]];
       prefetch[e] = ent_opc[e] == YL2_OPC_PREFETCH;
+    end
+  end
+
+  // destinations an entry waits on, kept from T0 so a returned credit cannot go to a new hit
+  always @(*) begin : waited_destinations
+    integer e;
+    integer dest;
+
+    ms_gntd_wait = {YL2_SRCS{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      for (dest = 0; dest < YL2_SRCS; dest = dest + 1) begin
+        if (credit_wait[e] && ent_src[e] == dest[YL2_SRC_W-1:0]) ms_gntd_wait[dest] = 1'b1;
+      end
     end
   end
 

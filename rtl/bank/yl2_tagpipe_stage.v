@@ -12,6 +12,7 @@ module yl2_tagpipe_stage #(
     input  [7:0] sn_block_src,
     input        ms_gntd_take,
     input  [3:0] ms_gntd_dest,
+    input  [8:0] ms_gntd_wait,
     output [8:0] tp_gntd_avail,
     output [8:0] tp_gntn_avail,
 
@@ -220,7 +221,8 @@ module yl2_tagpipe_stage #(
   // T0 hold sources
   wire wq_in_ready;
   wire wq_urgent;
-  wire pick_enable_t0 = dir_init_done && wq_in_ready && !dt_hold && !wq_urgent;
+  wire gntn_bubble;
+  wire pick_enable_t0 = dir_init_done && wq_in_ready && !dt_hold && !wq_urgent && !gntn_bubble;
 
   // grant credits
   reg [CREDIT_W-1:0] gntd_count[0:SRCS-1];
@@ -247,8 +249,8 @@ module yl2_tagpipe_stage #(
       dest_id = dest[3:0];
       gntd_avail[dest] = (gntd_count[dest] != {CREDIT_W{1'b0}});
       gntn_avail[dest] = (gntn_count[dest] != {CREDIT_W{1'b0}});
-      // the mshr's take has priority over T0
-      gntd_ok_t0[dest] = gntd_avail[dest] && !blocked[dest] &&
+      // the mshr's take has priority over T0, and T0 takes nothing while an entry waits
+      gntd_ok_t0[dest] = gntd_avail[dest] && !blocked[dest] && !ms_gntd_wait[dest] &&
           !(ms_gntd_take && ms_gntd_dest == dest_id &&
             gntd_count[dest] == {{CREDIT_W - 1{1'b0}}, 1'b1});
       gntn_ok_t0[dest] = gntn_avail[dest] && !blocked[dest];
@@ -737,6 +739,25 @@ module yl2_tagpipe_stage #(
   assign bk_gntn_valid = t4_gntn_valid || ms_gntn_valid;
   assign bk_gntn_hdr = t4_gntn_valid ? t4_grant_hdr : ms_gntn_hdr;
   assign tp_gntn_ready = !t4_gntn_valid;
+
+  // An entry's dataless grant that T4 grants have kept off the lane for two
+  // cycles gets one T0 bubble, which frees the lane four cycles later.
+  localparam [2:0] GNTN_PATIENCE = 3'd2;
+  localparam [2:0] GNTN_WAIT_MAX = 3'd7;
+
+  reg [2:0] gntn_wait_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gntn_wait_count <= 3'd0;
+    end else if (ms_gntn_valid && t4_gntn_valid) begin
+      if (gntn_wait_count != GNTN_WAIT_MAX) gntn_wait_count <= gntn_wait_count + 3'd1;
+    end else begin
+      gntn_wait_count <= 3'd0;
+    end
+  end
+
+  assign gntn_bubble = gntn_wait_count == GNTN_PATIENCE;
 
   assign tp_gnt_issue_valid_t4 = t4_gntn_valid ||
       (t4_dreq_valid && (t4_dreq_op == DREQ_GRANT || t4_dreq_op == DREQ_ATOMIC));

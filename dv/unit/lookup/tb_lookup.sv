@@ -117,6 +117,7 @@ module tb_lookup;
   logic [8:0] tp_gntd_avail, tp_gntn_avail;
   logic ms_gntd_take, ms_gntn_valid, tp_gntn_ready;
   logic [3:0] ms_gntd_dest;
+  logic [8:0] ms_gntd_wait;
   logic [52:0] ms_gntn_hdr;
   logic tp_gnt_issue_valid_t4;
   logic [3:0] tp_gnt_issue_dest_t4;
@@ -270,6 +271,7 @@ module tb_lookup;
       .tp_gntn_avail          (tp_gntn_avail),
       .ms_gntd_take           (ms_gntd_take),
       .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntd_wait           (ms_gntd_wait),
       .ms_gntn_valid          (ms_gntn_valid),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (ms_gntn_hdr),
@@ -651,6 +653,31 @@ module tb_lookup;
   logic [3:0] count_dest;
   assign ms_gntd_take = count_take || (take_valid_q && tp_gntd_avail[e_src_q[take_idx_q]]);
   assign ms_gntd_dest = count_take ? count_dest : 4'(e_src_q[take_idx_q]);
+
+  // the entry chosen for a take waits on its destination until it has the credit
+  always_comb begin
+    ms_gntd_wait = '0;
+    if (take_valid_q) ms_gntd_wait[e_src_q[take_idx_q]] = 1'b1;
+  end
+
+  // an entry's dataless grant waits at most six cycles behind T4 grants
+  int gntn_blocked;
+  int gntn_blocked_max;
+  always @(posedge clk)
+    if (!rst_n || !ms_gntn_valid || tp_gntn_ready) gntn_blocked <= 0;
+    else begin
+      gntn_blocked <= gntn_blocked + 1;
+      if (gntn_blocked + 1 > gntn_blocked_max) gntn_blocked_max <= gntn_blocked + 1;
+      if (gntn_blocked + 1 > 6)
+        fail($sformatf("an entry's dataless grant has waited %0d cycles behind T4 grants",
+                       gntn_blocked + 1));
+    end
+
+  always @(posedge clk)
+    if (rst_n && u_tagpipe.u_stage.pick_take_gntd_t0 &&
+        ms_gntd_wait[u_tagpipe.u_stage.pick_source_t0])
+      fail($sformatf("T0 takes a data credit of destination %0d while an entry waits for one",
+                     u_tagpipe.u_stage.pick_source_t0));
 
   always_comb begin
     ms_free_count = '0;
@@ -2023,6 +2050,8 @@ module tb_lookup;
         cov_set_gap[3], cov_hazard, cov_compared, cov_blocked);
     $display("  dirty victims held only in S: %0d wait for a release, %0d do not",
              shared_dirty_wait, shared_dirty_nowait);
+    $display("  longest wait of an entry's dataless grant behind T4 grants: %0d cycles",
+             gntn_blocked_max);
     if (cov_compared == 0) fail("no valid way to compare in the arrays");
     if (test == "same_line" && (cov_line_gap[1] == 0 || cov_line_gap[2] == 0 || cov_line_gap[3] == 0))
       fail("same-line arrivals 1, 2 and 3 cycles apart not all seen");

@@ -6,6 +6,10 @@ module tb_miss;
   localparam SW = 5;
   localparam [1:0] BANK = 2'd1;
   localparam RETIRE_BOUND = 6;
+  // While an entry waits for a data credit, only the other entries take that destination's
+  // credits, each once, so at most its buffer slots and 32 takes come back.
+  localparam CREDIT_RETURN_LIMIT = 40;
+  localparam GNTN_LANE_WAIT = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -65,6 +69,7 @@ module tb_miss;
   logic [8:0] tp_gntd_avail, tp_gntn_avail;
   logic ms_gntd_take, ms_gntn_valid, tp_gntn_ready;
   logic [3:0] ms_gntd_dest;
+  logic [8:0] ms_gntd_wait;
   logic [52:0] ms_gntn_hdr;
   logic tp_gnt_issue_valid_t4;
   logic [3:0] tp_gnt_issue_dest_t4;
@@ -182,6 +187,7 @@ module tb_miss;
       .tp_gntn_avail          (tp_gntn_avail),
       .ms_gntd_take           (ms_gntd_take),
       .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntd_wait           (ms_gntd_wait),
       .ms_gntn_valid          (ms_gntn_valid),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (ms_gntn_hdr),
@@ -300,11 +306,13 @@ module tb_miss;
   int cmp_ready_percent;
   int dreq_ready_percent;
   int gntn_ready_percent;
+  int gntn_blocked_cycles;
   int rd_ready_percent;
   int mem_lat_min, mem_lat_max;
   int core_percent;
   int credit_return_percent;
   int t4_percent;
+  int t4_core0_percent;
   int io_percent;
   int merge_percent;
   int kind_weights[3];
@@ -397,6 +405,8 @@ module tb_miss;
   int e_sdata_beats[32];
   int e_swb_beats[32];
   int e_wait[32];
+  int e_credit_returns[32];
+  int most_credit_returns;
   bit e_sdata_reserved[32];
 
   int entries_used;
@@ -619,9 +629,9 @@ module tb_miss;
       logic [3:0] read_opc;
       i = int'(ms_cam_idx_t2);
       // the tagpipe never merges twice into one entry in consecutive cycles
-      if (i < 32 && e_valid[i] && e_merges[i] < 4 && !e_gnt[i] && e_last_merge_cycle[i] != cycle)
-      begin
-        core = rnd(8);
+      core = rnd(8);
+      if (i < 32 && e_valid[i] && e_merges[i] < 4 && !e_gnt[i] && e_last_merge_cycle[i] != cycle &&
+          !ms_gntd_wait[core]) begin
         read_opc = chance(50) ? YL2_OPC_READ_SHARED : chance(70) ? YL2_OPC_READ_UNIQUE :
             YL2_OPC_UPGRADE;
         tp_merge_valid_t3 <= 1'b1;
@@ -779,6 +789,9 @@ module tb_miss;
     endcase
     credit = gnt && kind != 0;
 
+    // T0 does not pass a request that needs a data credit an entry waits for
+    if (gdata && ms_gntd_wait[src]) return;
+
     // the request took its grant credit at T0
     if (credit) begin
       if (gdata) begin
@@ -812,6 +825,7 @@ module tb_miss;
     tp_alloc_wb_idx_t3 <= 5'(wb_idx);
 
     e_valid[slot] = 1'b1;
+    e_credit_returns[slot] = 0;
     e_kind[slot] = kind;
     e_line[slot] = line;
     e_set[slot] = set;
@@ -1133,7 +1147,10 @@ module tb_miss;
         gntn_q.push_back(ms_gntn_hdr);
       end
     end
-    tp_gntn_ready <= chance(gntn_ready_percent);
+    // T4 grants hold an entry's dataless grant for at most six cycles in a row
+    if (tp_gntn_ready || !ms_gntn_valid) gntn_blocked_cycles = 0;
+    else gntn_blocked_cycles++;
+    tp_gntn_ready <= gntn_blocked_cycles == GNTN_LANE_WAIT || chance(gntn_ready_percent);
     bk_gntn_valid <= 1'b0;
     if (gntn_q.size() > 0) begin
       bk_gntn_valid <= 1'b1;
@@ -1150,9 +1167,9 @@ module tb_miss;
     end
     if (allocate_on && chance(t4_percent)) begin
       int d;
-      d = chance(io_percent) ? 8 : rnd(8);
+      d = chance(t4_core0_percent) ? 0 : chance(io_percent) ? 8 : rnd(8);
       if (!(d < 8 && (block_hist[3][d] || block_hist[4][d]))) begin
-        if (chance(60) && gd_credits[d] > 0) begin
+        if (chance(60) && gd_credits[d] > 0 && !ms_gntd_wait[d]) begin
           gd_credits[d]--;
           tp_gnt_issue_valid_t4 <= 1'b1;
           tp_gnt_issue_dest_t4  <= 4'(d);
@@ -1184,6 +1201,16 @@ module tb_miss;
       if (gd_owed[d] > 0 && !dest_hold[d] && chance(credit_return_percent)) begin
         gd_owed[d]--;
         gd_credits[d]++;
+        for (int i = 0; i < 32; i++) begin
+          if (!(e_valid[i] && e_kind[i] == 0 && e_gdata[i] && e_src[i] == d && e_fill_beats[i] == 2 &&
+                !e_gnt_issued[i]))
+            continue;
+          e_credit_returns[i]++;
+          if (e_credit_returns[i] > most_credit_returns) most_credit_returns = e_credit_returns[i];
+          if (e_credit_returns[i] == CREDIT_RETURN_LIMIT + 1)
+            fail($sformatf("entry %0d waits for a credit of destination %0d across %0d returned credits",
+                           i, d, e_credit_returns[i]));
+        end
       end
       if (gn_owed[d] > 0 && chance(credit_return_percent)) begin
         gn_owed[d]--;
@@ -1812,6 +1839,7 @@ module tb_miss;
     core_percent = 30;
     credit_return_percent = 30;
     t4_percent = 15;
+    t4_core0_percent = 0;
     io_percent = 30;
     merge_percent = 10;
     adopt_percent = 60;
@@ -1830,6 +1858,16 @@ module tb_miss;
         credit_return_percent = 8;
         t4_percent = 25;
         kind_weights = '{70, 20, 10};
+      end
+      // hits to every destination in most cycles while fills arrive close together
+      "credit_steal": begin
+        credit_return_percent = 12;
+        t4_percent = 90;
+        t4_core0_percent = 80;
+        kind_weights = '{85, 5, 10};
+        alloc_percent = 60;
+        mem_lat_min = 1;
+        mem_lat_max = 30;
       end
       "fill_storm": begin
         alloc_percent = 70;
@@ -1968,6 +2006,8 @@ module tb_miss;
     $display("  dirty victims held only in S: %0d released, %0d not released",
              shared_dirty_released, shared_dirty_kept);
     $display("  reads adopted by prefetch entries: %0d", adoptions);
+    $display("  most data credits returned while a filled entry waited for one: %0d",
+             most_credit_returns);
     $display("  cycles with a snoop held while a grant to the I/O port was in flight: %0d",
              io_hold_cycles);
     if (test == "io_grants" && io_hold_cycles == 0)
