@@ -358,6 +358,7 @@ module yl2_top #(
   wire [YL2_BANKS*YL2_MSHR_W-1:0] bk_mshr_busy;
   wire [YL2_BANKS-1:0] bk_err_valid;
   wire [YL2_BANKS-1:0] bk_err_lost;
+  wire [YL2_BANKS*YL2_ADDR_W-1:0] bk_err_lost_addr;
   wire [YL2_BANKS*ERR_KIND_W-1:0] bk_err_kind;
   wire [YL2_BANKS*YL2_ADDR_W-1:0] bk_err_addr;
   wire [YL2_BANKS*YL2_WAY_W-1:0] bk_err_way;
@@ -741,6 +742,7 @@ module yl2_top #(
           .cfg_way_mask    (cfg_way_mask),
           .bk_err_valid    (bk_err_valid[b]),
           .bk_err_lost     (bk_err_lost[b]),
+          .bk_err_lost_addr(bk_err_lost_addr[b*YL2_ADDR_W+:YL2_ADDR_W]),
           .bk_err_kind     (bk_err_kind[b*ERR_KIND_W+:ERR_KIND_W]),
           .bk_err_addr     (bk_err_addr[b*YL2_ADDR_W+:YL2_ADDR_W]),
           .bk_err_way      (bk_err_way[b*YL2_WAY_W+:YL2_WAY_W]),
@@ -930,6 +932,7 @@ module yl2_top #(
       .cs_scrub_tick     (cs_scrub_tick),
       .bk_err_valid      (bk_err_valid),
       .bk_err_lost       (bk_err_lost),
+      .bk_err_lost_addr  (bk_err_lost_addr),
       .bk_err_kind       (bk_err_kind),
       .bk_err_addr       (bk_err_addr),
       .bk_err_way        (bk_err_way),

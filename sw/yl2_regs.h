@@ -22,6 +22,8 @@
 #define YL2_ERR_ADDR_LO        0x104u
 #define YL2_ERR_ADDR_HI        0x108u
 #define YL2_ERR_SET            0x10Cu
+#define YL2_ERR_LOST_LO        0x110u
+#define YL2_ERR_LOST_HI        0x114u
 #define YL2_CNT_BASE           0x200u
 #define YL2_CNT_BANK_STRIDE    0x80u
 #define YL2_CNT_STRIDE         8u
@@ -154,6 +156,12 @@
 #define YL2_ERR_ADDR_HI_MASK          0x0000FFFFu
 #define YL2_ERR_SET_SHIFT             0u
 #define YL2_ERR_SET_MASK              0x000001FFu
+
+/* ERR_LOST_LO and ERR_LOST_HI */
+#define YL2_ERR_LOST_LO_MASK          0xFFFFFFFFu
+#define YL2_ERR_LOST_HI_SHIFT         0u
+#define YL2_ERR_LOST_HI_MASK          0x0000FFFFu
+#define YL2_ERR_LOST_VALID            0x80000000u
 
 /* CNT_HI */
 #define YL2_CNT_HI_SHIFT              0u

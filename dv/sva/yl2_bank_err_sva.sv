@@ -18,6 +18,7 @@ module yl2_bank_err_sva (
     input logic [47:0] mm_hold_addr_q,
     input logic        bk_err_valid,
     input logic        bk_err_lost,
+    input logic [47:0] bk_err_lost_addr,
     input logic [ 3:0] bk_err_kind,
     input logic [47:0] bk_err_addr,
     input logic [ 2:0] dt_evt_corr,
@@ -48,6 +49,10 @@ module yl2_bank_err_sva (
   assert property (bk_err_lost |-> $past(data_dropped || memory_dropped));
   lost_reported_at_once :
   assert property (data_dropped || memory_dropped |=> bk_err_lost);
+  lost_data_address :
+  assert property (data_dropped |=> bk_err_lost_addr == $past(dt_err_addr));
+  lost_memory_address :
+  assert property (memory_dropped && !data_dropped |=> bk_err_lost_addr == $past(mm_err_addr));
 
   // a loss travels beside an older error, so the log always has one to overflow
   lost_beside_event :

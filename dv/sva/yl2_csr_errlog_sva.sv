@@ -3,13 +3,16 @@ module yl2_csr_errlog_sva (
     input logic       rst_n,
     input logic [3:0] event_valid_q,
     input logic [3:0] event_lost_q,
+    input logic [191:0] event_lost_addr_q,
     input logic       several_events,
     input logic       log_open,
     input logic       clear,
     input logic       log_valid,
     input logic       log_overflow,
     input logic [1:0] log_bank,
-    input logic       hit_overflow
+    input logic       hit_overflow,
+    input logic       lost_valid,
+    input logic [47:0] lost_addr
 );
 
   `include "dv/sva/yl2_sva_clocking.svh"
@@ -40,6 +43,22 @@ module yl2_csr_errlog_sva (
   assert property (any_lost |=> log_overflow);
   lost_error_raises_status :
   assert property (any_lost |-> hit_overflow);
+
+  // the first lost error after a clear is kept until the next clear
+  function automatic logic [47:0] lowest_lost_addr(logic [3:0] lost, logic [191:0] addr);
+    for (int b = 0; b < 4; b++) if (lost[b]) return addr[b*48+:48];
+    return 48'd0;
+  endfunction
+
+  lost_address_taken :
+  assert property (any_lost && (!lost_valid || clear) |=> lost_valid &&
+                   lost_addr == lowest_lost_addr($past(event_lost_q), $past(event_lost_addr_q)));
+  lost_address_kept :
+  assert property (lost_valid && !clear |=> lost_valid && $stable(lost_addr));
+  lost_address_cleared :
+  assert property (clear && !any_lost |=> !lost_valid);
+  lost_address_has_cause :
+  assert property (!lost_valid ##1 lost_valid |-> $past(any_lost));
 
   // overflow appears only with an event and stays until the clear
   overflow_raises_status :

@@ -53,6 +53,7 @@ module yl2_bank #(
     // error events
     output reg        bk_err_valid,
     output reg        bk_err_lost,
+    output reg [47:0] bk_err_lost_addr,
     output reg [ 3:0] bk_err_kind,
     output reg [47:0] bk_err_addr,
     output reg [ 3:0] bk_err_way,
@@ -793,8 +794,8 @@ module yl2_bank #(
 
   // error log events, fatal tag and state errors first
   // An error that finds its hold register full is dropped. It raises
-  // bk_err_lost beside the older event sent in that cycle, so the log sets
-  // overflow at once instead of after the holds drain.
+  // bk_err_lost and its address beside the older event sent in that cycle, so
+  // the log sets overflow at once instead of after the holds drain.
   reg        dt_hold_valid_q;
   reg [47:0] dt_hold_addr_q;
   reg [ 3:0] dt_hold_way_q;
@@ -818,6 +819,7 @@ module yl2_bank #(
     if (!rst_n) begin
       bk_err_valid       <= 1'b0;
       bk_err_lost        <= 1'b0;
+      bk_err_lost_addr   <= 48'd0;
       bk_err_kind        <= 4'd0;
       bk_err_addr        <= 48'd0;
       bk_err_way         <= 4'd0;
@@ -834,6 +836,8 @@ module yl2_bank #(
     end else begin
       bk_err_valid <= 1'b0;
       bk_err_lost  <= dt_lost || mm_lost;
+      if (dt_lost) bk_err_lost_addr <= dt_err_addr;
+      else if (mm_lost) bk_err_lost_addr <= mm_err_addr;
 
       if (tp_log) begin
         bk_err_valid    <= 1'b1;

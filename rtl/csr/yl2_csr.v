@@ -44,6 +44,7 @@ module yl2_csr #(
     // errors and events
     input [  3:0] bk_err_valid,
     input [  3:0] bk_err_lost,
+    input [191:0] bk_err_lost_addr,
     input [ 15:0] bk_err_kind,
     input [191:0] bk_err_addr,
     input [ 15:0] bk_err_way,
@@ -84,6 +85,8 @@ module yl2_csr #(
   localparam [ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h104;
   localparam [ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h108;
   localparam [ADDR_W-1:0] ADDR_ERR_SET = 12'h10C;
+  localparam [ADDR_W-1:0] ADDR_ERR_LOST_LO = 12'h110;
+  localparam [ADDR_W-1:0] ADDR_ERR_LOST_HI = 12'h114;
   localparam [2:0] COUNTER_PAGE = 3'b001;
   localparam [3:0] COUNTER_HOLE = 4'hF;
 
@@ -179,6 +182,8 @@ module yl2_csr #(
   wire [7:0] log_syndrome;
   wire [YL2_ADDR_W-1:0] log_addr;
   wire [8:0] log_set;
+  wire lost_valid;
+  wire [YL2_ADDR_W-1:0] lost_addr;
   wire hit_data;
   wire hit_fatal;
   wire hit_read_response;
@@ -273,6 +278,14 @@ module yl2_csr #(
       end
       ADDR_ERR_SET: begin
         read_value = {23'd0, log_set};
+        read_only  = 1'b1;
+      end
+      ADDR_ERR_LOST_LO: begin
+        read_value = lost_addr[31:0];
+        read_only  = 1'b1;
+      end
+      ADDR_ERR_LOST_HI: begin
+        read_value = {lost_valid, 15'd0, lost_addr[47:32]};
         read_only  = 1'b1;
       end
       default: begin
@@ -537,6 +550,7 @@ module yl2_csr #(
       .rst_n             (rst_n),
       .bk_err_valid      (bk_err_valid),
       .bk_err_lost       (bk_err_lost),
+      .bk_err_lost_addr  (bk_err_lost_addr),
       .bk_err_kind       (bk_err_kind),
       .bk_err_addr       (bk_err_addr),
       .bk_err_way        (bk_err_way),
@@ -552,6 +566,8 @@ module yl2_csr #(
       .log_syndrome      (log_syndrome),
       .log_addr          (log_addr),
       .log_set           (log_set),
+      .lost_valid        (lost_valid),
+      .lost_addr         (lost_addr),
       .hit_data          (hit_data),
       .hit_fatal         (hit_fatal),
       .hit_read_response (hit_read_response),

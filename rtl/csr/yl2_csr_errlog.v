@@ -5,6 +5,7 @@ module yl2_csr_errlog #(
     input              rst_n,
     input      [  3:0] bk_err_valid,
     input      [  3:0] bk_err_lost,
+    input      [191:0] bk_err_lost_addr,
     input      [ 15:0] bk_err_kind,
     input      [191:0] bk_err_addr,
     input      [ 15:0] bk_err_way,
@@ -20,6 +21,8 @@ module yl2_csr_errlog #(
     output reg [  7:0] log_syndrome,
     output reg [ 47:0] log_addr,
     output     [  8:0] log_set,
+    output reg         lost_valid,
+    output reg [ 47:0] lost_addr,
     output             hit_data,
     output             hit_fatal,
     output             hit_read_response,
@@ -39,6 +42,7 @@ module yl2_csr_errlog #(
   // stage 1: bank events, corrected kinds dropped
   reg  [           YL2_BANKS-1:0] event_valid_q;
   reg  [           YL2_BANKS-1:0] event_lost_q;
+  reg  [YL2_BANKS*YL2_ADDR_W-1:0] event_lost_addr_q;
   reg  [    YL2_BANKS*KIND_W-1:0] event_kind_q;
   reg  [YL2_BANKS*YL2_ADDR_W-1:0] event_addr_q;
   reg  [ YL2_BANKS*YL2_WAY_W-1:0] event_way_q;
@@ -68,6 +72,7 @@ module yl2_csr_errlog #(
     if (!rst_n) begin
       event_valid_q    <= {YL2_BANKS{1'b0}};
       event_lost_q     <= {YL2_BANKS{1'b0}};
+      event_lost_addr_q <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
       event_kind_q     <= {(YL2_BANKS * KIND_W) {1'b0}};
       event_addr_q     <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
       event_way_q      <= {(YL2_BANKS * YL2_WAY_W) {1'b0}};
@@ -76,6 +81,7 @@ module yl2_csr_errlog #(
     end else begin
       event_valid_q    <= loggable;
       event_lost_q     <= bk_err_lost;
+      event_lost_addr_q <= bk_err_lost_addr;
       event_kind_q     <= bk_err_kind;
       event_addr_q     <= bk_err_addr;
       event_way_q      <= bk_err_way;
@@ -135,6 +141,32 @@ module yl2_csr_errlog #(
         log_addr     <= event_addr_q[first_bank*YL2_ADDR_W+:YL2_ADDR_W];
       end else if (any_event) begin
         log_overflow <= 1'b1;
+      end
+    end
+  end
+
+  // first lost error since the clear, lowest bank first
+  reg [YL2_BANK_W-1:0] lost_bank;
+  integer lost_index;
+  always @(*) begin
+    lost_bank = {YL2_BANK_W{1'b0}};
+    for (lost_index = YL2_BANKS - 1; lost_index >= 0; lost_index = lost_index - 1) begin
+      if (event_lost_q[lost_index]) lost_bank = lost_index[YL2_BANK_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_valid <= 1'b0;
+      lost_addr  <= {YL2_ADDR_W{1'b0}};
+    end else begin
+      if (clear) begin
+        lost_valid <= 1'b0;
+        lost_addr  <= {YL2_ADDR_W{1'b0}};
+      end
+      if (any_lost && (!lost_valid || clear)) begin
+        lost_valid <= 1'b1;
+        lost_addr  <= event_lost_addr_q[lost_bank*YL2_ADDR_W+:YL2_ADDR_W];
       end
     end
   end

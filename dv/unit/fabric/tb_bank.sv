@@ -44,6 +44,7 @@ module yl2_bank #(
     input        [ 63:0] cfg_way_mask,
     output logic         bk_err_valid,
     output logic         bk_err_lost,
+    output logic [ 47:0] bk_err_lost_addr,
     output logic [  3:0] bk_err_kind,
     output logic [ 47:0] bk_err_addr,
     output logic [  3:0] bk_err_way,
@@ -132,6 +133,7 @@ module yl2_bank #(
   assign bk_mshr_busy = mshr_busy[id];
   assign bk_err_valid = 1'b0;
   assign bk_err_lost = 1'b0;
+  assign bk_err_lost_addr = '0;
   assign bk_err_kind = '0;
   assign bk_err_addr = '0;
   assign bk_err_way = '0;
