@@ -380,6 +380,7 @@ module tb_miss;
   bit e_read_sent[32];
   int e_fill_beats[32];
   int e_last_fill[32];
+  int e_last_rsp[32];
   logic [255:0] e_fill_data[32][2];
   bit e_fill_poison[32][2];
   int e_written_beats[32];
@@ -412,6 +413,7 @@ module tb_miss;
   int entries_used;
   int adoptions, adopt_percent;
   int allocs, retires, merges_done, snoops_sent, fills_forwarded, grants_from_array, max_retire;
+  int max_trans_retire;
   int kinds_seen[3];
   int data_snoops, back_invals, victim_drops;
   int shared_dirty_released, shared_dirty_kept;
@@ -851,6 +853,7 @@ module tb_miss;
     e_read_sent[slot] = 1'b0;
     e_fill_beats[slot] = 0;
     e_last_fill[slot] = -100;
+    e_last_rsp[slot] = -100;
     e_written_beats[slot] = 0;
     e_gnt_issued[slot] = 1'b0;
     e_fwd_beats[slot] = 0;
@@ -1547,6 +1550,17 @@ module tb_miss;
                  cycle - e_last_fill[i],
                  e_wait[i]
                  ));
+        end else if (e_last_rsp[i] >= 0) begin
+          int took;
+          took = cycle - e_last_rsp[i] - 1 - e_wait[i];
+          if (took > max_trans_retire) max_trans_retire = took;
+          if (took > RETIRE_BOUND)
+            fail($sformatf(
+                 "hit transaction %0d retires %0d cycles after its last snoop response beyond %0d cycles of imposed waits",
+                 i,
+                 cycle - e_last_rsp[i],
+                 e_wait[i]
+                 ));
         end
         if (e_wb[i]) wb_busy[e_wb_idx[i]] = 1'b0;
         e_valid[i] = 1'b0;
@@ -1562,7 +1576,10 @@ module tb_miss;
     for (int i = 0; i < 32; i++) begin
       logic [14:0] dir;
       bit a, b, stalled;
-      if (!e_valid[i] || e_kind[i] == 2 || e_fill_beats[i] < 2 || cycle == e_last_fill[i]) continue;
+      if (!e_valid[i]) continue;
+      if (e_kind[i] == 2 ? e_last_rsp[i] < 0 || cycle == e_last_rsp[i] :
+          e_fill_beats[i] < 2 || cycle == e_last_fill[i])
+        continue;
       stalled = entry_passed(i);
       if (e_kind[i] == 0 && e_gdata[i] && !e_took_credit[i] && !e_gnt_issued[i] &&
           (!tp_gntd_avail[e_src[i]] || (ms_gntd_take && int'(ms_gntd_dest) == e_src[i])))
@@ -1579,7 +1596,7 @@ module tb_miss;
   // the wait counter only starts at the last fill beat
   task automatic clear_early_waits();
     for (int i = 0; i < 32; i++)
-      if (e_valid[i] && e_kind[i] != 2 && e_fill_beats[i] < 2) e_wait[i] = 0;
+      if (e_valid[i] && (e_kind[i] == 2 ? e_last_rsp[i] < 0 : e_fill_beats[i] < 2)) e_wait[i] = 0;
   endtask
 
   int prev_busy;
@@ -1609,6 +1626,7 @@ module tb_miss;
         fail($sformatf("busy count %0d, %0d entries in use", bk_mshr_busy, registered_count()));
       prev_busy = registered_count();
       if (!ms_maint_free) fail("maintenance entry busy without a maintenance allocation");
+      if (sn_done_valid && sn_done_idx < 6'd32) e_last_rsp[sn_done_idx] = cycle;
       step();
       check_snoop_hold();
       clear_early_waits();
@@ -2008,6 +2026,8 @@ module tb_miss;
     $display("  reads adopted by prefetch entries: %0d", adoptions);
     $display("  most data credits returned while a filled entry waited for one: %0d",
              most_credit_returns);
+    $display("  worst hit transaction retirement after its last snoop response: %0d counted cycles",
+             max_trans_retire);
     $display("  cycles with a snoop held while a grant to the I/O port was in flight: %0d",
              io_hold_cycles);
     if (test == "io_grants" && io_hold_cycles == 0)
