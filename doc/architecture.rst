@@ -242,6 +242,21 @@ use: both credits of a parked request, the unused one of an Upgrade, and the
 credits of an allocating miss. A non-allocating read miss and a hit
 transaction hand their credit to the miss entry.
 
+While a miss entry waits for a grant-with-data credit of a destination
+(``ms_gntd_wait``), T0 takes none of that destination's credits. An entry waits
+from the cycle in which its grant is ready (fill complete) until it holds a
+credit, so every credit the destination frees in that time goes to the entries.
+Otherwise the fill stage could spend the cycle's one credit take on another
+destination in exactly the cycles in which the waiting destination frees a
+credit, and T0 would take it for a new hit in the next cycle. The rule for the
+entries that follows is stated under Miss entries.
+
+Grants without data from T4 have the lane ahead of the miss entries. When an
+entry's grant without data has been held off the lane for two cycles, T0
+issues no lookup in the next cycle (``gntn_bubble``), and the empty slot
+reaches T4 four cycles later. An entry's grant without data is therefore held
+off for at most six cycles in a row.
+
 MSHR completions take no lookup slot. They enter a write queue of four
 entries, which writes one way's tag and state in a cycle in which T4 does not
 write. T0 issues no lookup while the queue is full. A completion write is
@@ -481,21 +496,54 @@ array or the dataless grant lane, space in the completion write queue, or its
 completion in the queue. Nor is it counted when another entry is served ahead
 of it, which happens in these cases:
 
-- the completion, credit take, array read or dataless grant arbiter chooses
-  another entry while this one requests;
-- the fill stage takes a grant credit for another entry while this one wants
-  a credit;
-- the release or retirement choice, which takes the lowest index, picks
-  another entry while this one is ready.
+- the completion, credit take, array read, dataless grant, release or
+  retirement arbiter chooses another entry while this one requests;
+- the fill stage takes the cycle's grant credit for another entry while this
+  one wants a credit.
 
-The four arbiters are round robin over the 33 entries, so while an entry keeps
+The six arbiters are round robin over the 33 entries, so while an entry keeps
 requesting, each of them chooses another entry at most 32 times before it.
-The fill stage's credit takes and the lowest-index choices have no such
-limit. The queue wait is at most 25 cycles and is asserted by the mshr
-checker. The bound and the limit of the four arbiters are proved for the
-shipped 33 entries, as described under Retirement bound in the verification
-document. The reuse of a read ID that follows from the bound is stated under
-Memory masters in the interface specification.
+The release and retirement arbiters move on in every cycle in which they
+choose, because neither waits for a handshake. The fill stage takes a credit
+only with the first beat of a line, and a first beat needs one of the four fill
+buffer credits of ``yl2_mem``, which its line holds until the second beat has
+passed. In any five consecutive cycles at most four carry a first beat, so the
+fill stage holds the credit take for at most four cycles in a row.
+
+The waits themselves have these limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - limit
+   * - grant-with-data credit, entry ready
+     - the destination frees at most 32 credits before one is held for the
+       entry, since T0 takes none of them and each of the other 31 entries
+       takes at most one. From a free credit, at most 32 takes for other
+       entries
+   * - dataless grant lane
+     - 6 cycles in a row (Bank pipeline)
+   * - completion write queue
+     - 25 cycles from acceptance to the array, asserted by the mshr checker
+   * - data array
+     - none stated
+
+The bound and the limit of the completion, credit take, array read and
+dataless grant arbiters are proved for the shipped 33 entries, as described
+under Retirement bound in the verification document. The release and
+retirement arbiters are instances of the same ``yl2_rr_arb`` and are not yet
+in that proof. The reuse of a read ID that follows from the bound is stated
+under Memory masters in the interface specification.
+
+A hit transaction is bounded from the cycle in which its last snoop response
+reaches the unit (``sn_done_valid``). It retires within 6 counted cycles after
+that cycle, with the same waits and passes left out, because its credit is
+held from the allocation and the steps left are the grant load and acceptance
+and the completion. The miss entry testbench checks that figure for every hit
+transaction (its tests reach 2). The maintenance entry sends no grant. It
+follows the same steps without the grant, and a release when it holds a
+writeback entry, and no checker covers it.
 
 The bound holds for entries that retire. A non-allocating read whose grant
 was not forwarded at its first beat, and a grant without data that has no

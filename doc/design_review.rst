@@ -229,8 +229,9 @@ issues.
        forwarded, or after the B, returns the old memory value with OKAY. The
        specification gives only the error log entry.
      - medium
-     - None yet. The interface must state that the memory value of such a
-       line is undefined, and the reference model must stop checking it.
+     - The interface states that the memory value of such a line is
+       undefined after the B error (Data at the memory ports). The reference
+       model must stop checking it.
      - ``wb_b_error`` (relies on the memory model keeping the data, listed)
    * - The streaming budget does not close on its own measurements: replays of
        parked dirty-victim misses push T0 demand past one lookup per cycle,
@@ -249,8 +250,9 @@ issues.
        the entry as a wait, and each round-robin arbiter passes a requesting
        entry at most 32 times. No arbitration could keep the count without
        that wait, because completions held back by a full write queue leave
-       one per cycle. The lowest-index release and retirement choices and the
-       fill stage's credit takes have no such limit, and none is stated.
+       one per cycle. The release and retirement choices are now round robin
+       too, and the fill stage's credit takes have a stated limit (rows
+       below).
      - ``mshr_retire:bound`` and ``mshr_retire:limits`` in ``make formal``,
        ``yl2_mshr_formal_sva``
    * - The retirement bound is stated as 24 counted cycles, but the proof's
@@ -282,24 +284,35 @@ issues.
        returns credits, and every one of those cycles is an excused credit
        wait.
      - medium
-     - None yet. A destination's credit is masked from T0 while a miss entry
-       wants one for it.
-     - ``gnt_credit_steal`` (not written)
+     - T0 takes no grant-with-data credit of a destination while a miss
+       entry whose grant is ready waits for one (``ms_gntd_wait``). The
+       destination then frees at most 32 credits before one is held for the
+       entry, and the fill stage holds the credit take for at most four
+       cycles in a row (Miss entries in the microarchitecture).
+     - ``gnt_credit_steal`` (not written), ``credit_steal`` and the credit
+       return check of the miss entry testbench, and the check of T0's
+       credit takes in the lookup testbench
    * - The grant without data of an Upgrade hit transaction can wait forever
        behind T4 grants without data, since entry grants are muxed after them.
        One-beat WriteUncached hits from sources 1 to 8 on lines that no L1
        holds supply one in every cycle. Hit transactions and the maintenance
        entry have no stated bound.
      - medium
-     - None yet. T0 inserts a bubble once an entry's grant without data has
-       waited two cycles, and hit transactions get a bound counted from their
-       last snoop response.
-     - ``gntn_starve`` (not written)
+     - T0 issues no lookup in the cycle after an entry's grant without data
+       has been held off the lane for two cycles, so it is held off for at
+       most six cycles in a row. A hit transaction retires within 6 counted
+       cycles after its last snoop response. The maintenance entry has no
+       grant and no checked bound.
+     - ``gntn_starve`` (not written), ``gntn_lane_wait`` in
+       ``yl2_mshr_sva``, the lane check of the lookup testbench and the hit
+       transaction check of the miss entry testbench
    * - The lowest-index release and retirement choices have no stated limit.
        Starving an entry forever needs an allocation in almost every cycle,
        each new entry being ready within about 29 cycles. That could not be
        shown to be sustainable in the bank, but it is in the harness.
      - low
-     - None yet. The limit is stated, or both choices use the round-robin
-       arbiter.
-     - ``mshr_retire:limits`` extended to both choices (not written)
+     - Both choices are ``yl2_rr_arb`` instances over the 33 entries, which
+       move on with every choice, so each passes a ready entry at most 32
+       times.
+     - miss entry testbench; ``mshr_retire:limits`` extended to both
+       arbiters (not written)

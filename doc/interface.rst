@@ -248,11 +248,11 @@ following waits come on top:
 - the grant waits for a credit of the requester's grant buffers, for the data
   array or for the dataless grant lane;
 - the completion waits for space in the completion write queue;
-- another miss is served first by the completion, credit take, array read or
-  dataless grant arbiter, each of which passes a waiting miss at most 32
-  times;
-- another miss takes the single grant credit of the cycle, or is released or
-  retired first by the lowest-index choice, for which no limit is stated.
+- another miss is served first by the completion, credit take, array read,
+  dataless grant, release or retirement arbiter, each of which passes a
+  waiting miss at most 32 times;
+- the fill stage takes the single grant credit of the cycle for another miss,
+  which it does in at most four cycles in a row.
 
 I/O port
 ~~~~~~~~
@@ -594,6 +594,12 @@ memory when it is chosen as a victim, and a clean line is dropped. Reads and
 writes of one line at a memory port never overtake each other: a read of a line
 whose write is outstanding is served from the writeback buffer.
 
+A writeback answered with SLVERR or DECERR is logged (Error log) and is not
+repeated. The memory value of that line is undefined from then on. A later
+read of the line, from the writeback buffer before the B or from memory after
+it, returns whatever data it finds, with an error only when the memory reports
+one.
+
 Where requests meet
 -------------------
 
@@ -849,6 +855,16 @@ low. Fields not listed read zero and ignore writes. The C header
      - RO
      - 0
      - [8:0] set of the logged error
+   * - 0x110
+     - ``ERR_LOST_LO``
+     - RO
+     - 0
+     - [31:0] address bits [31:0] of the first lost error
+   * - 0x114
+     - ``ERR_LOST_HI``
+     - RO
+     - 0
+     - [15:0] address bits [47:32] of the first lost error, [31] an address is held
    * - 0x200 + 0x80b + 8e
      - ``CNT_LO``
      - RO
@@ -892,6 +908,16 @@ in the cycle in which the error its bank is sending at that time reaches the
 log, which is no later than it would have been logged itself. A lost error
 therefore sets the overflow bit after a clear only together with an older error
 of its bank that is logged or overflows in the same cycle.
+
+The address of the first lost error after the log was last cleared is kept in
+``ERR_LOST_LO`` and ``ERR_LOST_HI``, in the same form as ``ERR_ADDR_LO`` and
+``ERR_ADDR_HI``, and ``ERR_LOST_HI`` bit 31 is set. It is taken in the cycle in
+which the loss sets the overflow bit and is held until the next clear, which
+empties both registers. A loss in the cycle of a clear is kept. When losses
+reach the log in one cycle, the lowest bank's is kept, and a bank that loses a
+data error and a memory response error in one cycle reports the data error.
+No address is kept for an error that finds the log full or for a lost error
+after the first.
 
 Event counters
 ~~~~~~~~~~~~~~
