@@ -1490,6 +1490,85 @@ error of the beat with the line address given with the request
 on both. A stored poison pattern is neither reported nor counted, and the
 re-read of a correction write-back is not counted again.
 
+Response time
+-------------
+
+In an idle block a request waits for no other work, so its time from
+acceptance to grant is the latency of its path plus the environment's times
+for its memory read and snoops. The figures of the interface specification
+(Response time) were measured that way. A passive monitor at the block's ports
+took every request accepted in an idle block and not followed by another one
+before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
+``grant_snoop``, ``upgrade_lost`` and ``merged_miss`` (default configuration,
+seed 1), and subtracted the memory and snoop times from its latency. The
+fixed part of a kind varied by at most two cycles between samples, and the
+largest is stated. A hit transaction whose snoop response carries data
+forwards it and is faster. Some kinds were seen rarely (the Upgrade hit with snoops once, the
+WriteUncached miss twice and the Atomic miss once). The fixed parts split
+along the path as follows, the split being inferred from the figures of the
+kinds and the four stages from T0 to T4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - segment
+     - cycles
+   * - acceptance to T0 (request buffer, crossbar, input queue)
+     - 3
+   * - T0 to T4
+     - 4
+   * - T4 to a grant without data offered at the core port
+     - 2
+   * - T4 to a grant with data offered (array read and correction, crossbar, cport)
+     - 4
+   * - T3 to the AR handshake of a miss
+     - 2 + A
+   * - last R beat to the forwarded grant offered
+     - 6
+   * - snoops of a hit transaction and the grant by its entry, beyond a hit
+     - 10 + S
+   * - replay of a WriteUncached or Atomic parked on its entry, beyond the
+       read figure of the same outcome
+     - 6 to 8
+
+Under load the waits of the units add up only where each has a limit. These
+have one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - limit
+   * - an entry's grant without data behind T4 grants
+     - 6 cycles in a row
+   * - an entry's grant-with-data credit
+     - 32 credits freed by its destination, then 32 takes for other entries
+   * - an entry's completion in the write queue
+     - 25 cycles
+   * - a miss from its last fill beat, or a hit transaction from its last
+       snoop response, to retirement
+     - 6 counted cycles (Miss entries)
+   * - an eviction holding its credit, to the crossbar
+     - 21 cycles
+   * - a maintenance lookup at T0
+     - one in every 16 cycles in which T0 may issue
+
+These have none, so no end-to-end figure under load is stated:
+
+- ``yl2_tagpipe_dec`` allocates an entry, a way or a writeback entry whenever
+  one is free, whatever waits for it. A request parked on any entry, on its
+  set or on a writeback entry is replayed after the wake event, and a lookup
+  issued before the event (a younger replay or a new request) can reach T3
+  first and take the resource, again at every later event.
+- In ``yl2_data`` fill and snoop data writes go ahead of the reads of their
+  sub-bank, and forwarded lines close the grant lane to array reads
+  (``fwd_any``). A stream of forwarded fills, one line in two cycles, holds
+  every array grant.
+- The rest inherit these waits. A core port sends its requests in order, a
+  request needs one of its bank's slots, which parked requests hold, replays
+  take T0 ahead of evictions and new requests, and ``sn_block_src`` holds a
+  core's requests while a snoop to it waits for its grants to leave.
+
 Budgets
 -------
 

@@ -656,6 +656,84 @@ grant table.
    * - I/O transactions with different IDs
      - order free.
 
+Response time
+-------------
+
+The time from the acceptance of a request to its grant depends on the traffic
+and on the environment. For a request that finds the block idle, the time from
+the handshake of its first beat to the first cycle in which ``core_gnt_valid``
+is high with the first beat of its grant is at most the figure below. Cycles
+in which the L1 holds ``core_gnt_ready`` low after that are not counted. The
+figure holds when all of the following are true:
+
+- every bank has finished its initialization, ``SCRUB_CTRL`` is 0, and no
+  maintenance operation or flush-all is running;
+- when the request is accepted, no request, eviction, snoop, snoop response,
+  grant or I/O transaction is in flight at any port, no miss entry is in use
+  and no AXI read or write is outstanding on any memory master;
+- no other request and no I/O transaction is accepted until the grant is
+  offered;
+- a miss finds an invalid way, or a victim that is clean and held by no L1.
+
+The environment's part is given per request by these times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+   * - A
+     - from ``m_axi_arvalid`` of the miss's read to its handshake
+   * - R
+     - from that handshake to the handshake of the read's last R beat
+   * - S
+     - from the first cycle in which ``core_snp_valid`` offers the snoop to a
+       target to the handshake of the last beat of that target's response,
+       the largest over the targets
+
+.. list-table::
+   :header-rows: 1
+
+   * - request and outcome
+     - cycles at most
+   * - ReadShared, ReadUnique, ReadUncached or Atomic hit without snoops
+     - 11
+   * - EvictClean, Upgrade or one-beat WriteUncached hit without snoops
+     - 9
+   * - EvictDirty or two-beat WriteUncached hit without snoops
+     - 10
+   * - ReadShared, ReadUnique, ReadUncached or Upgrade hit with snoops
+     - 21 + S
+   * - WriteUncached hit with snoops
+     - 27 + S
+   * - Atomic hit with snoops
+     - 28 + S
+   * - ReadShared, ReadUnique, ReadUncached or Upgrade miss
+     - 14 + A + R
+   * - WriteUncached miss
+     - 21 + A + R
+   * - Atomic miss
+     - 22 + A + R
+
+No figure is stated for a miss whose victim needs a back-invalidation or a
+writeback, or for I/O transactions.
+
+Under general traffic no upper bound is stated for any request, because these
+waits have no limit:
+
+- a request parked on any miss entry, on its set or on a writeback entry can
+  find the freed resource taken by a lookup that was already in the pipeline
+  when the resource was freed, as often as that happens;
+- a read of the data array waits behind the fill and snoop data writes of its
+  sub-bank and, for a grant, behind forwarded lines on the bank's grant lane,
+  so a stream of forwarded fills can hold a hit's grant;
+- a request waits for earlier requests of its core at the core port, for its
+  bank's request slots, which parked requests hold, and for the grants of its
+  core that are in flight when a snoop to that core waits.
+
+The waits that are bounded under any traffic are stated with the units that
+bound them (Response time in the microarchitecture document).
+
 Reset and initialization
 ------------------------
 

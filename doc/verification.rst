@@ -348,6 +348,16 @@ rests on the proof. With the figure lowered to 1 the testbench fails
 with the figure at 5 (smtbmc bitwuzla, depth 24, 828 s) found no retirement
 after 6 counted cycles, so whether the bound is reached is not known.
 
+The testbench applies the same count to hit transactions, from the cycle in
+which their last snoop response reaches the unit, and they reach at most 2
+counted cycles. It also checks that an entry whose fill is complete holds a
+data credit of its destination before that destination has freed 40 credits
+(32 takes by the other entries and the 4 buffers, with margin), and its T0
+model takes no credit that ``ms_gntd_wait`` names. The ``credit_steal`` case
+sends T4 hits to core 0 in most cycles while fills arrive close together. The
+release and retirement choices are round-robin arbiters, which the ``limits``
+task does not cover yet.
+
 The ``limits`` task proves, for the chosen entry and each round-robin arbiter
 (completion, credit take, array read and dataless grant), that the arbiter
 chooses other entries at most 32 times while the entry keeps requesting. Its

@@ -335,9 +335,12 @@ Targets and features not yet met:
   the cycles in which another entry is served first, and `mshr_retire:limits`
   proves that each of the four round-robin arbiters passes a requesting entry
   at most 32 times. The proof is a safety property: an entry that never
-  retires satisfies it, and two such entries are reachable in its harness. The
-  fill stage's credit takes and the lowest-index release and retirement
-  choices have no stated limit (`doc/design_review.rst`).
+  retires satisfies it, and two such entries are reachable in its harness.
+  The release and retirement choices are now round-robin arbiters as well,
+  and the fill stage's credit takes have a stated limit, but neither is in
+  `mshr_retire:limits` yet. Mutant row m16 names a line of the old
+  lowest-index release choice and now ends as line-gone, and its entry in
+  `dv/mutants/equivalent.txt` refers to that removed line.
 - Mutants: every row runs in `make mutants`. m37, m43 and m44 moved to the
   fabric testbench, whose build without the prefetcher and whose register map
   case kill them, so m38 is the one row that builds the whole block. Rows m45
@@ -377,18 +380,17 @@ Weaknesses found and not yet fixed:
   with six proofs at once. The miss entry line proof, which hit its limit
   there as a bounded run, is now an induction of about 50 CPU-seconds.
 
-- Design review, open rows found by a review of the restated retirement
-  bound (`doc/design_review.rst`), each with no fix yet:
-  - a miss entry whose fill was written to the array can wait for a grant
-    credit of its core without limit, because in the cycles in which the
-    core returns a credit the fill stage takes the cycle's one credit take for
-    another destination and T0 then takes the returned credit for a new hit
-    (proposed test `gnt_credit_steal`);
-  - the grant without data of an Upgrade hit transaction can wait without
-    limit behind the T4 grants of a stream of one-beat WriteUncached hits,
-    and hit transactions and the maintenance entry have no stated bound
-    (proposed test `gntn_starve`);
-  - the retirement proof shows safety, not progress (see the formal item).
+- The credit steal and dataless grant rows of the design review are fixed in
+  the RTL (T0 takes no data credit a waiting miss entry needs, and T0 skips
+  a lookup for an entry's grant without data held off for two cycles). The
+  top-level tests `gnt_credit_steal` and `gntn_starve` are not written yet.
+  The `credit_steal` case of the miss entry testbench checks that a waiting
+  entry gets a credit within 40 returned ones, but it does not show the
+  steal: with its T0 model ignoring `ms_gntd_wait` it saw at most 6 credits
+  returned during one wait, and 5 with the mask, because that model takes a
+  credit only in the cycle it becomes free.
+  The retirement proof still shows safety, not progress (see the formal
+  item). The maintenance entry has no checked bound.
 - The bank monitor does not print the cycles in which the completion write
   queue holds T0.
 - Gaps in what the random tests reach, found by reading the stimulus against
@@ -408,9 +410,11 @@ Weaknesses found and not yet fixed:
   matches the full age matrix only while a slot is taken under credit.
 - The eviction checker bounds the time from an eviction holding its bank's
   credit to the crossbar (21 cycles). No end-to-end bound from acceptance to
-  grant is stated or asserted.
-- An error that finds its bank's hold register full sets only the overflow
-  bit, with no address.
+  grant is asserted (see Response time in the interface specification).
+- The address kept for the first lost error (`ERR_LOST_LO`, `ERR_LOST_HI`)
+  is checked by `yl2_csr_errlog_sva` and `yl2_bank_err_sva` only. No test
+  loses an error (`cover_error_lost` is a known issue), so the registers have
+  not been read with an address in them.
 - The I/O port's wait for the next run's slot link cannot be reached, so no
   test reaches it; the `link_in_time` assertion checks that in every run.
 - In `pref_throttle` the throttle is checked through the prefetch issued and
