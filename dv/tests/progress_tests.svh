@@ -42,6 +42,23 @@
   localparam int PROGRESS_WINDOW = 4000;
   localparam int PROGRESS_RELEASE_LIMIT = 20000;
 
+  // No limit is stated for a request waiting for its bank's request slots under traffic, so the
+  // miss is timed from its own acceptance, and this limit only ends a run that accepts nothing.
+  localparam int PROGRESS_ACCEPT_LIMIT = 200000;
+
+  // An entry holds a data credit before its destination has freed 40 credits (32 takes for other
+  // entries, the 4 buffers and margin), and the 4 hits that hold credits can still be granted
+  // ahead of it.
+  localparam int PROGRESS_HITS_AFTER_FILL = 44;
+
+  // From the snoop offered to the grant of an Upgrade hit with snoops: the figure of an idle
+  // block, plus the completion queue wait and the dataless grant lane wait that hold under load.
+  localparam int PROGRESS_UPGRADE_FIXED = 21;
+  localparam int PROGRESS_COMPLETION_WAIT = 25;
+  localparam int PROGRESS_GNTN_LANE_WAIT = 6;
+  localparam int PROGRESS_UPGRADE_AFTER_SNOOP = PROGRESS_UPGRADE_FIXED + PROGRESS_COMPLETION_WAIT +
+      PROGRESS_GNTN_LANE_WAIT;
+
   bit progress_watch_on = 1'b0;
   int progress_watch_core;
   logic [41:0] progress_watch_line;
@@ -49,6 +66,7 @@
   longint progress_watch_accept;
   longint progress_watch_fill;
   longint progress_watch_snoop;
+  longint progress_watch_offer;
   longint progress_watch_grant;
   longint progress_hit_grants;
   longint progress_fill_hits;
@@ -85,6 +103,10 @@
           core_srsp_ready[progress_watch_sharer] && core_srsp_last[progress_watch_sharer] &&
           core_srsp_line[progress_watch_sharer*42+:42] == progress_watch_line)
         progress_watch_snoop = cycle_count;
+      if (progress_watch_sharer >= 0 && core_snp_valid[progress_watch_sharer] &&
+          core_snp_line[progress_watch_sharer*42+:42] == progress_watch_line &&
+          progress_watch_offer < 0)
+        progress_watch_offer = cycle_count;
       for (int source = 0; source < CORES; source++)
         if (source != core && core_gnt_valid[source] && core_gnt_ready[source] &&
             core_gnt_last[source] && !core_gnt_has_data[source])
@@ -612,6 +634,7 @@
       progress_watch_accept = -1;
       progress_watch_fill = -1;
       progress_watch_snoop = -1;
+      progress_watch_offer = -1;
       progress_watch_grant = -1;
       progress_hit_grants = 0;
       progress_fill_hits = 0;
@@ -666,7 +689,9 @@
       @(negedge clk);
       push(0, CMD_LOAD, {miss, 6'd0});
       start = cycle_count;
-      while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_WINDOW)) begin
+      while (progress_watch_grant < 0 && (progress_watch_accept < 0 ?
+             cycle_count < start + longint'(PROGRESS_ACCEPT_LIMIT) :
+             cycle_count < progress_watch_accept + longint'(PROGRESS_WINDOW))) begin
         @(negedge clk);
         top_up_misses();
         if (cmd_queue[0].size() < 2) begin
@@ -692,7 +717,12 @@
           throttle, {miss, 6'd0}, progress_watch_accept, progress_watch_fill, progress_watch_grant,
           after_fill, PROGRESS_BANK, hits);
       $display("PROGRESS credit steal, %s", result);
-      if (progress_watch_grant < 0) result = {result, ", never granted"};
+      if (!starved && after_fill > longint'(PROGRESS_HITS_AFTER_FILL)) begin
+        starved = 1'b1;
+        result = {result, $sformatf(", more than %0d", PROGRESS_HITS_AFTER_FILL)};
+      end
+      if (progress_watch_accept < 0) result = {result, ", never accepted"};
+      else if (progress_watch_grant < 0) result = {result, ", never granted"};
       progress_watch_on = 1'b0;
     endtask
 
@@ -795,6 +825,7 @@
       sharers[2] = 7;
       foreach (sharers[round]) begin
         logic [41:0] line;
+        longint limit;
         longint start;
         bit starved;
         string result;
@@ -818,15 +849,18 @@
           @(negedge clk);
           top_up_writes(lines, next);
         end
-        starved = progress_watch_grant < 0;
+        limit = progress_watch_offer < 0 || progress_watch_snoop < 0 ? -1 :
+            progress_watch_snoop - progress_watch_offer + longint'(PROGRESS_UPGRADE_AFTER_SNOOP);
+        starved = progress_watch_grant < 0 || limit < 0 ||
+            progress_watch_grant - progress_watch_offer > limit;
         result = $sformatf(
-            "Upgrade of line %h from core 0 with core %0d sharing: accepted at cycle %0d, snoop answered at %0d, granted at %0d, %0d grants without data to sources 1 to 7 meanwhile",
-            {line, 6'd0}, sharers[round], progress_watch_accept, progress_watch_snoop,
-            progress_watch_grant, progress_stream_grants);
+            "Upgrade of line %h from core 0 with core %0d sharing: accepted at cycle %0d, snoop offered at %0d and answered at %0d, granted at %0d (at most %0d cycles after the snoop offered), %0d grants without data to sources 1 to 7 meanwhile",
+            {line, 6'd0}, sharers[round], progress_watch_accept, progress_watch_offer,
+            progress_watch_snoop, progress_watch_grant, limit, progress_stream_grants);
         start = cycle_count;
         while (progress_watch_grant < 0 && cycle_count < start + longint'(PROGRESS_RELEASE_LIMIT))
           @(negedge clk);
-        if (starved)
+        if (starved && progress_watch_grant >= 0 && progress_watch_grant >= start)
           result = {result, $sformatf(", granted at %0d once the stream stopped", progress_watch_grant)};
         $display("PROGRESS dataless grant, %s", result);
         if (starved) results.push_back(result);
