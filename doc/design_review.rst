@@ -232,7 +232,7 @@ issues.
      - The interface states that the memory value of such a line is
        undefined after the B error (Data at the memory ports). The reference
        model must stop checking it.
-     - ``wb_b_error`` (relies on the memory model keeping the data, listed)
+     - ``wb_b_error``
    * - The streaming budget does not close on its own measurements: replays of
        parked dirty-victim misses push T0 demand past one lookup per cycle,
        and writeback entries live about 130 cycles, not 70.
@@ -289,7 +289,7 @@ issues.
        destination then frees at most 32 credits before one is held for the
        entry, and the fill stage holds the credit take for at most four
        cycles in a row (Miss entries in the microarchitecture).
-     - ``gnt_credit_steal`` (not written), ``credit_steal`` and the credit
+     - ``gnt_credit_steal``, ``credit_steal`` and the credit
        return check of the miss entry testbench, and the check of T0's
        credit takes in the lookup testbench
    * - The grant without data of an Upgrade hit transaction can wait forever
@@ -303,7 +303,7 @@ issues.
        most six cycles in a row. A hit transaction retires within 6 counted
        cycles after its last snoop response. The maintenance entry has no
        grant and no checked bound.
-     - ``gntn_starve`` (not written), ``gntn_lane_wait`` in
+     - ``gntn_starve``, ``gntn_lane_wait`` in
        ``yl2_mshr_sva``, the lane check of the lookup testbench and the hit
        transaction check of the miss entry testbench
    * - The lowest-index release and retirement choices have no stated limit.

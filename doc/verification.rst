@@ -898,3 +898,92 @@ m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
 It is believed equivalent, because the register is loaded again in every
 cycle in which ``split_valid_q`` is low, and every read of it is gated by
 ``split_valid_q``. No proof has been run yet, so the row is open.
+
+Progress under traffic
+----------------------
+
+Age check
+~~~~~~~~~
+
+``tb_age_check`` runs in every top-level test. It follows each request from
+the handshake of its first beat at a core port to the last beat of its grant,
+and each I/O transaction from its AR or AW handshake to its last R beat or its
+B, and prints the longest time of each kind at the end of the run. The
+interface specification states a response time only for a request that finds
+the block idle, so only such requests are checked. A request is checked when,
+at its handshake, no other request is outstanding, no grant, snoop or snoop
+response is offered, no I/O transaction is open, no memory read or write is
+outstanding, no miss entry of any bank is in use (``bk_mshr_busy``), scrub is
+off, no flush-all or maintenance operation runs, and no scrub tick, flush or
+maintenance start has been seen for 4,096 cycles. The check drops the request
+when another request or I/O transaction is accepted, when a memory read of
+another line, a memory write or a snoop of another line appears, or when a
+service starts before the grant is offered. Otherwise the run fails when the
+cycles from the handshake to the first cycle in which the grant is offered
+exceed the figure of the request's opcode and outcome plus A, R and S, which
+the checker measures at the ports. Before the grant is offered, a request
+that has shown neither a memory read nor a snoop is held to the largest
+figure of its opcode, because it may still need either.
+
+No figure is stated under general traffic or for I/O transactions, so those
+ages are printed and not checked. The checker also fails the run when an
+eviction offered to the crossbar with its bank's credit is not taken within
+21 cycles, the bound that the core port checker asserts, read from the same
+core port signals. ``+no_age_check`` exempts a run whose traffic breaks the
+conditions in a way the ports do not show.
+
+Progress tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scenario
+     - checks of its own
+   * - ``gnt_credit_steal``
+     - Cores 1 to 7 keep up to 28 ReadShared misses in bank 0 and hold every
+       line they read. Core 0 sends ReadUncached hits to 16 lines of the same
+       bank and has one ReadShared miss there, while it takes its grants with
+       ``core_gnt_ready`` random at 50%, 25% and 10%, then only in two-cycle
+       windows opened 0 to 7 cycles after the first R beat of every third
+       fill of another core.
+     - the miss is granted within 4,000 cycles of its acceptance, and core 0
+       takes at most 44 grants of bank 0 after the miss's last R beat (40
+       credits freed before the entry holds one, and the 4 hits that hold
+       credits)
+   * - ``gntn_starve``
+     - Cores 1 to 7 and the I/O port keep one-beat WriteUncached hits to 16
+       lines each of bank 0 coming, lines that no L1 holds. Core 0 stores to a
+       line it shares with core 1, 4 or 7, so its Upgrade needs a
+       SnoopInvalidate.
+     - the Upgrade is granted E without data at most 52 + S cycles after the
+       snoop is offered: the idle figure of an Upgrade hit with snoops (21),
+       the completion queue wait (25) and the dataless grant lane wait (6)
+   * - ``wb_b_error``
+     - writebacks of bank 1 answered with SLVERR, one of them after a read of
+       the line from its writeback entry while the B was held
+     - the error log entry, overflow and ``IRQ_STATUS``, a later writeback
+       answered OKAY, and each errored line written whole by a core before it
+       is read again
+
+Both progress tests were run on the RTL before the fixes of the credit mask
+and the dataless grant bubble, and again after them (seed 1, default
+configuration). Before the fixes ``gntn_starve`` failed: with core 7 as the
+other sharer, the Upgrade of line ``0x2c0269300`` was accepted at cycle 2394
+and core 7 answered the snoop at cycle 2412, but no grant reached core 0 while
+3,499 grants without data went to cores 1 to 7 in 4,000 cycles. The grant
+came at cycle 6472, after the stream stopped. After the fixes the same
+Upgrade was granted 14 cycles after its snoop was offered. ``gnt_credit_steal``
+did not show the steal before the fixes. The miss was granted in every
+setting, at most 454 cycles after its last R beat and with at most 8 hit
+grants of core 0 in between. In the first setting core 0's hits waited up to
+21,765 cycles for their bank's request slots while the misses of the other
+cores were served, before and after the fixes, which the specification allows
+under general traffic. The test therefore times the miss from its own
+acceptance.
+
+The memory model stores a garbage line (every word ``0xE44E`` above a
+sequence number) for a write answered with an error, because the memory value
+of such a line is undefined. The reference model stops checking the line at
+that B, and ``wb_b_error`` writes the line whole before it reads it again.

@@ -382,7 +382,11 @@ Weaknesses found and not yet fixed:
 - The credit steal and dataless grant rows of the design review are fixed in
   the RTL (T0 takes no data credit a waiting miss entry needs, and T0 skips
   a lookup for an entry's grant without data held off for two cycles). The
-  top-level tests `gnt_credit_steal` and `gntn_starve` are not written yet.
+  top-level test `gntn_starve` failed on the RTL before the fix (an Upgrade
+  not granted while 3,499 grants without data went to other cores) and
+  passes after it. `gnt_credit_steal` did not show the steal on the RTL
+  before the fix either: the miss of core 0 was granted in every throttle
+  setting, with at most 8 hit grants of core 0 after its last R beat.
   The `credit_steal` case of the miss entry testbench checks that a waiting
   entry gets a credit within 40 returned ones, but it does not show the
   steal: with its T0 model ignoring `ms_gntd_wait` it saw at most 6 credits
@@ -405,9 +409,13 @@ Weaknesses found and not yet fixed:
   specification lists that wait beside the 6 counted cycles.
 - The input queue's arrival order keeps one bit per pair of slots, which
   matches the full age matrix only while a slot is taken under credit.
-- The eviction checker bounds the time from an eviction holding its bank's
-  credit to the crossbar (21 cycles). No end-to-end bound from acceptance to
-  grant is asserted (see Response time in the interface specification).
+- The age check (`tb_age_check`) holds only requests that find the block
+  idle to the figures of Response time in the interface specification, and
+  checks the 21-cycle bound of an eviction holding its credit. Requests under
+  traffic and I/O transactions have no stated figure, so their ages are
+  printed, not checked. In `gnt_credit_steal` read hits of core 0 waited
+  21,765 cycles for their bank's request slots while other cores' misses
+  were served, which no stated rule forbids.
 - The address kept for the first lost error (`ERR_LOST_LO`, `ERR_LOST_HI`)
   is checked by `yl2_csr_errlog_sva` and `yl2_bank_err_sva` only. No test
   loses an error (`cover_error_lost` is a known issue), so the registers have
@@ -430,8 +438,9 @@ Weaknesses found and not yet fixed:
   was failed falsely.
 - After a writeback answered with an error, the reference model does not
   check the line's words until a store or a whole-word write gives them a
-  value again, so the values that `wb_b_error` reads after its error B are
-  not checked.
+  value again. `wb_b_error` therefore writes each such line whole before it
+  reads it again, and the memory model stores garbage for a write answered
+  with an error.
 - The reference model sees a directory lookup only through the window from a
   request's issue to its grant, so it accepts S or E for a ReadShared whose
   window overlaps another core's request or eviction of the line, and it
