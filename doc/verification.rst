@@ -977,11 +977,28 @@ came at cycle 6472, after the stream stopped. After the fixes the same
 Upgrade was granted 14 cycles after its snoop was offered. ``gnt_credit_steal``
 did not show the steal before the fixes. The miss was granted in every
 setting, at most 454 cycles after its last R beat and with at most 8 hit
-grants of core 0 in between. In the first setting core 0's hits waited up to
-21,765 cycles for their bank's request slots while the misses of the other
-cores were served, before and after the fixes, which the specification allows
-under general traffic. The test therefore times the miss from its own
-acceptance.
+grants of core 0 in between. After the fixes it was granted in all 11
+settings, at most 1,382 cycles after its acceptance and 814 cycles after its
+last R beat, again with at most 8 hit grants in between. In the first setting
+core 0's hits waited up to 21,765 cycles for their bank's request slots while
+the misses of the other cores were served, before and after the fixes, which
+the specification allows under general traffic. The test therefore times the
+miss from its own acceptance.
+
+The default configuration's 91 entries were run once with the age check,
+after the fixes were merged. 83 passed. ``perf_stream``, ``cover_error_lost``
+and ``cover_write_order_forward`` failed as listed known issues, and
+``csr_regs`` failed because the register table that it walks does not yet
+list ``ERR_LOST_LO`` and ``ERR_LOST_HI``. The age check failed
+``err_tag_single``, ``err_tag_stuck``, ``part_retire`` and
+``cover_ecc_replay``, in which a lookup meets a tag error on purpose. The
+request is looked up again or the way is taken out of use, which takes one to
+four cycles beyond the figures, whose conditions do not name array errors.
+These entries carry ``+no_age_check`` in the list (``part_retire`` in both of
+its configurations) until the specification states a condition or a figure
+for them, and they pass with it. In the runs that passed, 1,564 requests that
+found the block idle were checked, with a least margin of 0 cycles, so the
+figures are met exactly by some requests.
 
 The memory model stores a garbage line (every word ``0xE44E`` above a
 sequence number) for a write answered with an error, because the memory value
