@@ -930,7 +930,10 @@ ages are printed and not checked. The checker also fails the run when an
 eviction offered to the crossbar with its bank's credit is not taken within
 21 cycles, the bound that the core port checker asserts, read from the same
 core port signals. ``+no_age_check`` exempts a run whose traffic breaks the
-conditions in a way the ports do not show.
+conditions in a way the ports do not show. Tests that hold a memory or an L1
+closed on purpose need no exemption, because a held read or snoop response
+is counted in A, R or S, a held grant is not counted once it is offered, and a
+held B keeps a write outstanding, so the block is not idle.
 
 Progress tests
 ~~~~~~~~~~~~~~
@@ -998,7 +1001,10 @@ These entries carry ``+no_age_check`` in the list (``part_retire`` in both of
 its configurations) until the specification states a condition or a figure
 for them, and they pass with it. In the runs that passed, 1,564 requests that
 found the block idle were checked, with a least margin of 0 cycles, so the
-figures are met exactly by some requests.
+figures are met exactly by some requests. The 28 entries of the other three
+configurations were run once as well. The age check failed none of them, and
+only ``csr_regs`` failed, in each configuration that lists it, for the
+register table above.
 
 The memory model stores a garbage line (every word ``0xE44E`` above a
 sequence number) for a write answered with an error, because the memory value
