@@ -242,6 +242,21 @@ use: both credits of a parked request, the unused one of an Upgrade, and the
 credits of an allocating miss. A non-allocating read miss and a hit
 transaction hand their credit to the miss entry.
 
+While a miss entry waits for a grant-with-data credit of a destination
+(``ms_gntd_wait``), T0 takes none of that destination's credits. An entry waits
+from the cycle in which its grant is ready (fill complete) until it holds a
+credit, so every credit the destination frees in that time goes to the entries.
+Otherwise the fill stage could spend the cycle's one credit take on another
+destination in exactly the cycles in which the waiting destination frees a
+credit, and T0 would take it for a new hit in the next cycle. The rule for the
+entries that follows is stated under Miss entries.
+
+Grants without data from T4 have the lane ahead of the miss entries. When an
+entry's grant without data has been held off the lane for two cycles, T0
+issues no lookup in the next cycle (``gntn_bubble``), and the empty slot
+reaches T4 four cycles later. An entry's grant without data is therefore held
+off for at most six cycles in a row.
+
 MSHR completions take no lookup slot. They enter a write queue of four
 entries, which writes one way's tag and state in a cycle in which T4 does not
 write. T0 issues no lookup while the queue is full. A completion write is
@@ -481,21 +496,54 @@ array or the dataless grant lane, space in the completion write queue, or its
 completion in the queue. Nor is it counted when another entry is served ahead
 of it, which happens in these cases:
 
-- the completion, credit take, array read or dataless grant arbiter chooses
-  another entry while this one requests;
-- the fill stage takes a grant credit for another entry while this one wants
-  a credit;
-- the release or retirement choice, which takes the lowest index, picks
-  another entry while this one is ready.
+- the completion, credit take, array read, dataless grant, release or
+  retirement arbiter chooses another entry while this one requests;
+- the fill stage takes the cycle's grant credit for another entry while this
+  one wants a credit.
 
-The four arbiters are round robin over the 33 entries, so while an entry keeps
+The six arbiters are round robin over the 33 entries, so while an entry keeps
 requesting, each of them chooses another entry at most 32 times before it.
-The fill stage's credit takes and the lowest-index choices have no such
-limit. The queue wait is at most 25 cycles and is asserted by the mshr
-checker. The bound and the limit of the four arbiters are proved for the
-shipped 33 entries, as described under Retirement bound in the verification
-document. The reuse of a read ID that follows from the bound is stated under
-Memory masters in the interface specification.
+The release and retirement arbiters move on in every cycle in which they
+choose, because neither waits for a handshake. The fill stage takes a credit
+only with the first beat of a line, and a first beat needs one of the four fill
+buffer credits of ``yl2_mem``, which its line holds until the second beat has
+passed. In any five consecutive cycles at most four carry a first beat, so the
+fill stage holds the credit take for at most four cycles in a row.
+
+The waits themselves have these limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - limit
+   * - grant-with-data credit, entry ready
+     - the destination frees at most 32 credits before one is held for the
+       entry, since T0 takes none of them and each of the other 31 entries
+       takes at most one. From a free credit, at most 32 takes for other
+       entries
+   * - dataless grant lane
+     - 6 cycles in a row (Bank pipeline)
+   * - completion write queue
+     - 25 cycles from acceptance to the array, asserted by the mshr checker
+   * - data array
+     - none stated
+
+The bound and the limit of the completion, credit take, array read and
+dataless grant arbiters are proved for the shipped 33 entries, as described
+under Retirement bound in the verification document. The release and
+retirement arbiters are instances of the same ``yl2_rr_arb`` and are not yet
+in that proof. The reuse of a read ID that follows from the bound is stated
+under Memory masters in the interface specification.
+
+A hit transaction is bounded from the cycle in which its last snoop response
+reaches the unit (``sn_done_valid``). It retires within 6 counted cycles after
+that cycle, with the same waits and passes left out, because its credit is
+held from the allocation and the steps left are the grant load and acceptance
+and the completion. The miss entry testbench checks that figure for every hit
+transaction (its tests reach 2). The maintenance entry sends no grant. It
+follows the same steps without the grant, and a release when it holds a
+writeback entry, and no checker covers it.
 
 The bound holds for entries that retire. A non-allocating read whose grant
 was not forwarded at its first beat, and a grant without data that has no
@@ -1441,6 +1489,85 @@ error of the beat with the line address given with the request
 ``dt_evt_corr`` or ``dt_evt_uncorr``. A beat that holds both kinds is counted
 on both. A stored poison pattern is neither reported nor counted, and the
 re-read of a correction write-back is not counted again.
+
+Response time
+-------------
+
+In an idle block a request waits for no other work, so its time from
+acceptance to grant is the latency of its path plus the environment's times
+for its memory read and snoops. The figures of the interface specification
+(Response time) were measured that way. A passive monitor at the block's ports
+took every request accepted in an idle block and not followed by another one
+before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
+``grant_snoop``, ``upgrade_lost`` and ``merged_miss`` (default configuration,
+seed 1), and subtracted the memory and snoop times from its latency. The
+fixed part of a kind varied by at most two cycles between samples, and the
+largest is stated. A hit transaction whose snoop response carries data
+forwards it and is faster. Some kinds were seen rarely (the Upgrade hit with snoops once, the
+WriteUncached miss twice and the Atomic miss once). The fixed parts split
+along the path as follows, the split being inferred from the figures of the
+kinds and the four stages from T0 to T4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - segment
+     - cycles
+   * - acceptance to T0 (request buffer, crossbar, input queue)
+     - 3
+   * - T0 to T4
+     - 4
+   * - T4 to a grant without data offered at the core port
+     - 2
+   * - T4 to a grant with data offered (array read and correction, crossbar, cport)
+     - 4
+   * - T3 to the AR handshake of a miss
+     - 2 + A
+   * - last R beat to the forwarded grant offered
+     - 6
+   * - snoops of a hit transaction and the grant by its entry, beyond a hit
+     - 10 + S
+   * - replay of a WriteUncached or Atomic parked on its entry, beyond the
+       read figure of the same outcome
+     - 6 to 8
+
+Under load the waits of the units add up only where each has a limit. These
+have one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - limit
+   * - an entry's grant without data behind T4 grants
+     - 6 cycles in a row
+   * - an entry's grant-with-data credit
+     - 32 credits freed by its destination, then 32 takes for other entries
+   * - an entry's completion in the write queue
+     - 25 cycles
+   * - a miss from its last fill beat, or a hit transaction from its last
+       snoop response, to retirement
+     - 6 counted cycles (Miss entries)
+   * - an eviction holding its credit, to the crossbar
+     - 21 cycles
+   * - a maintenance lookup at T0
+     - one in every 16 cycles in which T0 may issue
+
+These have none, so no end-to-end figure under load is stated:
+
+- ``yl2_tagpipe_dec`` allocates an entry, a way or a writeback entry whenever
+  one is free, whatever waits for it. A request parked on any entry, on its
+  set or on a writeback entry is replayed after the wake event, and a lookup
+  issued before the event (a younger replay or a new request) can reach T3
+  first and take the resource, again at every later event.
+- In ``yl2_data`` fill and snoop data writes go ahead of the reads of their
+  sub-bank, and forwarded lines close the grant lane to array reads
+  (``fwd_any``). A stream of forwarded fills, one line in two cycles, holds
+  every array grant.
+- The rest inherit these waits. A core port sends its requests in order, a
+  request needs one of its bank's slots, which parked requests hold, replays
+  take T0 ahead of evictions and new requests, and ``sn_block_src`` holds a
+  core's requests while a snoop to it waits for its grants to leave.
 
 Budgets
 -------

@@ -248,11 +248,11 @@ following waits come on top:
 - the grant waits for a credit of the requester's grant buffers, for the data
   array or for the dataless grant lane;
 - the completion waits for space in the completion write queue;
-- another miss is served first by the completion, credit take, array read or
-  dataless grant arbiter, each of which passes a waiting miss at most 32
-  times;
-- another miss takes the single grant credit of the cycle, or is released or
-  retired first by the lowest-index choice, for which no limit is stated.
+- another miss is served first by the completion, credit take, array read,
+  dataless grant, release or retirement arbiter, each of which passes a
+  waiting miss at most 32 times;
+- the fill stage takes the single grant credit of the cycle for another miss,
+  which it does in at most four cycles in a row.
 
 I/O port
 ~~~~~~~~
@@ -594,6 +594,12 @@ memory when it is chosen as a victim, and a clean line is dropped. Reads and
 writes of one line at a memory port never overtake each other: a read of a line
 whose write is outstanding is served from the writeback buffer.
 
+A writeback answered with SLVERR or DECERR is logged (Error log) and is not
+repeated. The memory value of that line is undefined from then on. A later
+read of the line, from the writeback buffer before the B or from memory after
+it, returns whatever data it finds, with an error only when the memory reports
+one.
+
 Where requests meet
 -------------------
 
@@ -649,6 +655,84 @@ grant table.
      - responses return in the order of the requests.
    * - I/O transactions with different IDs
      - order free.
+
+Response time
+-------------
+
+The time from the acceptance of a request to its grant depends on the traffic
+and on the environment. For a request that finds the block idle, the time from
+the handshake of its first beat to the first cycle in which ``core_gnt_valid``
+is high with the first beat of its grant is at most the figure below. Cycles
+in which the L1 holds ``core_gnt_ready`` low after that are not counted. The
+figure holds when all of the following are true:
+
+- every bank has finished its initialization, ``SCRUB_CTRL`` is 0, and no
+  maintenance operation or flush-all is running;
+- when the request is accepted, no request, eviction, snoop, snoop response,
+  grant or I/O transaction is in flight at any port, no miss entry is in use
+  and no AXI read or write is outstanding on any memory master;
+- no other request and no I/O transaction is accepted until the grant is
+  offered;
+- a miss finds an invalid way, or a victim that is clean and held by no L1.
+
+The environment's part is given per request by these times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+   * - A
+     - from ``m_axi_arvalid`` of the miss's read to its handshake
+   * - R
+     - from that handshake to the handshake of the read's last R beat
+   * - S
+     - from the first cycle in which ``core_snp_valid`` offers the snoop to a
+       target to the handshake of the last beat of that target's response,
+       the largest over the targets
+
+.. list-table::
+   :header-rows: 1
+
+   * - request and outcome
+     - cycles at most
+   * - ReadShared, ReadUnique, ReadUncached or Atomic hit without snoops
+     - 11
+   * - EvictClean, Upgrade or one-beat WriteUncached hit without snoops
+     - 9
+   * - EvictDirty or two-beat WriteUncached hit without snoops
+     - 10
+   * - ReadShared, ReadUnique, ReadUncached or Upgrade hit with snoops
+     - 21 + S
+   * - WriteUncached hit with snoops
+     - 27 + S
+   * - Atomic hit with snoops
+     - 28 + S
+   * - ReadShared, ReadUnique, ReadUncached or Upgrade miss
+     - 14 + A + R
+   * - WriteUncached miss
+     - 21 + A + R
+   * - Atomic miss
+     - 22 + A + R
+
+No figure is stated for a miss whose victim needs a back-invalidation or a
+writeback, or for I/O transactions.
+
+Under general traffic no upper bound is stated for any request, because these
+waits have no limit:
+
+- a request parked on any miss entry, on its set or on a writeback entry can
+  find the freed resource taken by a lookup that was already in the pipeline
+  when the resource was freed, as often as that happens;
+- a read of the data array waits behind the fill and snoop data writes of its
+  sub-bank and, for a grant, behind forwarded lines on the bank's grant lane,
+  so a stream of forwarded fills can hold a hit's grant;
+- a request waits for earlier requests of its core at the core port, for its
+  bank's request slots, which parked requests hold, and for the grants of its
+  core that are in flight when a snoop to that core waits.
+
+The waits that are bounded under any traffic are stated with the units that
+bound them (Response time in the microarchitecture document).
 
 Reset and initialization
 ------------------------
@@ -849,6 +933,16 @@ low. Fields not listed read zero and ignore writes. The C header
      - RO
      - 0
      - [8:0] set of the logged error
+   * - 0x110
+     - ``ERR_LOST_LO``
+     - RO
+     - 0
+     - [31:0] address bits [31:0] of the first lost error
+   * - 0x114
+     - ``ERR_LOST_HI``
+     - RO
+     - 0
+     - [15:0] address bits [47:32] of the first lost error, [31] an address is held
    * - 0x200 + 0x80b + 8e
      - ``CNT_LO``
      - RO
@@ -892,6 +986,16 @@ in the cycle in which the error its bank is sending at that time reaches the
 log, which is no later than it would have been logged itself. A lost error
 therefore sets the overflow bit after a clear only together with an older error
 of its bank that is logged or overflows in the same cycle.
+
+The address of the first lost error after the log was last cleared is kept in
+``ERR_LOST_LO`` and ``ERR_LOST_HI``, in the same form as ``ERR_ADDR_LO`` and
+``ERR_ADDR_HI``, and ``ERR_LOST_HI`` bit 31 is set. It is taken in the cycle in
+which the loss sets the overflow bit and is held until the next clear, which
+empties both registers. A loss in the cycle of a clear is kept. When losses
+reach the log in one cycle, the lowest bank's is kept, and a bank that loses a
+data error and a memory response error in one cycle reports the data error.
+No address is kept for an error that finds the log full or for a lost error
+after the first.
 
 Event counters
 ~~~~~~~~~~~~~~

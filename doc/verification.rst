@@ -348,6 +348,16 @@ rests on the proof. With the figure lowered to 1 the testbench fails
 with the figure at 5 (smtbmc bitwuzla, depth 24, 828 s) found no retirement
 after 6 counted cycles, so whether the bound is reached is not known.
 
+The testbench applies the same count to hit transactions, from the cycle in
+which their last snoop response reaches the unit, and they reach at most 2
+counted cycles. It also checks that an entry whose fill is complete holds a
+data credit of its destination before that destination has freed 40 credits
+(32 takes by the other entries and the 4 buffers, with margin), and its T0
+model takes no credit that ``ms_gntd_wait`` names. The ``credit_steal`` case
+sends T4 hits to core 0 in most cycles while fills arrive close together. The
+release and retirement choices are round-robin arbiters, which the ``limits``
+task does not cover yet.
+
 The ``limits`` task proves, for the chosen entry and each round-robin arbiter
 (completion, credit take, array read and dataless grant), that the arbiter
 chooses other entries at most 32 times while the entry keeps requesting. Its
@@ -1030,3 +1040,115 @@ m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
 It is believed equivalent, because the register is loaded again in every
 cycle in which ``split_valid_q`` is low, and every read of it is gated by
 ``split_valid_q``. No proof has been run yet, so the row is open.
+
+Progress under traffic
+----------------------
+
+Age check
+~~~~~~~~~
+
+``tb_age_check`` runs in every top-level test. It follows each request from
+the handshake of its first beat at a core port to the last beat of its grant,
+and each I/O transaction from its AR or AW handshake to its last R beat or its
+B, and prints the longest time of each kind at the end of the run. The
+interface specification states a response time only for a request that finds
+the block idle, so only such requests are checked. A request is checked when,
+at its handshake, no other request is outstanding, no grant, snoop or snoop
+response is offered, no I/O transaction is open, no memory read or write is
+outstanding, no miss entry of any bank is in use (``bk_mshr_busy``), scrub is
+off, no flush-all or maintenance operation runs, and no scrub tick, flush or
+maintenance start has been seen for 4,096 cycles. The check drops the request
+when another request or I/O transaction is accepted, when a memory read of
+another line, a memory write or a snoop of another line appears, or when a
+service starts before the grant is offered. Otherwise the run fails when the
+cycles from the handshake to the first cycle in which the grant is offered
+exceed the figure of the request's opcode and outcome plus A, R and S, which
+the checker measures at the ports. Before the grant is offered, a request
+that has shown neither a memory read nor a snoop is held to the largest
+figure of its opcode, because it may still need either.
+
+No figure is stated under general traffic or for I/O transactions, so those
+ages are printed and not checked. The checker also fails the run when an
+eviction offered to the crossbar with its bank's credit is not taken within
+21 cycles, the bound that the core port checker asserts, read from the same
+core port signals. ``+no_age_check`` exempts a run whose traffic breaks the
+conditions in a way the ports do not show. Tests that hold a memory or an L1
+closed on purpose need no exemption, because a held read or snoop response
+is counted in A, R or S, a held grant is not counted once it is offered, and a
+held B keeps a write outstanding, so the block is not idle.
+
+Progress tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scenario
+     - checks of its own
+   * - ``gnt_credit_steal``
+     - Cores 1 to 7 keep up to 28 ReadShared misses in bank 0 and hold every
+       line they read. Core 0 sends ReadUncached hits to 16 lines of the same
+       bank and has one ReadShared miss there, while it takes its grants with
+       ``core_gnt_ready`` random at 50%, 25% and 10%, then only in two-cycle
+       windows opened 0 to 7 cycles after the first R beat of every third
+       fill of another core.
+     - the miss is granted within 4,000 cycles of its acceptance, and core 0
+       takes at most 44 grants of bank 0 after the miss's last R beat (40
+       credits freed before the entry holds one, and the 4 hits that hold
+       credits)
+   * - ``gntn_starve``
+     - Cores 1 to 7 and the I/O port keep one-beat WriteUncached hits to 16
+       lines each of bank 0 coming, lines that no L1 holds. Core 0 stores to a
+       line it shares with core 1, 4 or 7, so its Upgrade needs a
+       SnoopInvalidate.
+     - the Upgrade is granted E without data at most 52 + S cycles after the
+       snoop is offered: the idle figure of an Upgrade hit with snoops (21),
+       the completion queue wait (25) and the dataless grant lane wait (6)
+   * - ``wb_b_error``
+     - writebacks of bank 1 answered with SLVERR, one of them after a read of
+       the line from its writeback entry while the B was held
+     - the error log entry, overflow and ``IRQ_STATUS``, a later writeback
+       answered OKAY, and each errored line written whole by a core before it
+       is read again
+
+Both progress tests were run on the RTL before the fixes of the credit mask
+and the dataless grant bubble, and again after them (seed 1, default
+configuration). Before the fixes ``gntn_starve`` failed: with core 7 as the
+other sharer, the Upgrade of line ``0x2c0269300`` was accepted at cycle 2394
+and core 7 answered the snoop at cycle 2412, but no grant reached core 0 while
+3,499 grants without data went to cores 1 to 7 in 4,000 cycles. The grant
+came at cycle 6472, after the stream stopped. After the fixes the same
+Upgrade was granted 14 cycles after its snoop was offered. ``gnt_credit_steal``
+did not show the steal before the fixes. The miss was granted in every
+setting, at most 454 cycles after its last R beat and with at most 8 hit
+grants of core 0 in between. After the fixes it was granted in all 11
+settings, at most 1,382 cycles after its acceptance and 814 cycles after its
+last R beat, again with at most 8 hit grants in between. In the first setting
+core 0's hits waited up to 21,765 cycles for their bank's request slots while
+the misses of the other cores were served, before and after the fixes, which
+the specification allows under general traffic. The test therefore times the
+miss from its own acceptance.
+
+The default configuration's 91 entries were run once with the age check,
+after the fixes were merged. 83 passed. ``perf_stream``, ``cover_error_lost``
+and ``cover_write_order_forward`` failed as listed known issues, and
+``csr_regs`` failed because the register table that it walks does not yet
+list ``ERR_LOST_LO`` and ``ERR_LOST_HI``. The age check failed
+``err_tag_single``, ``err_tag_stuck``, ``part_retire`` and
+``cover_ecc_replay``, in which a lookup meets a tag error on purpose. The
+request is looked up again or the way is taken out of use, which takes one to
+four cycles beyond the figures, whose conditions do not name array errors.
+These entries carry ``+no_age_check`` in the list (``part_retire`` in both of
+its configurations) until the specification states a condition or a figure
+for them, and they pass with it. In the runs that passed, 1,564 requests that
+found the block idle were checked, with a least margin of 0 cycles, so the
+figures are met exactly by some requests. The 28 entries of the other three
+configurations were run once as well. The age check failed none of them, and
+only ``csr_regs`` failed, in each configuration that lists it, for the
+register table above.
+
+The memory model stores a garbage line (every word ``0xE44E`` above a
+sequence number) for a write answered with an error, because the memory value
+of such a line is undefined. The reference model stops checking the line at
+that B, and ``wb_b_error`` writes the line whole before it reads it again.
