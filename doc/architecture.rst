@@ -518,10 +518,11 @@ The waits themselves have these limits:
    * - wait
      - limit
    * - grant-with-data credit, entry ready
-     - the destination frees at most 32 credits before one is held for the
-       entry, since T0 takes none of them and each of the other 31 entries
-       takes at most one. From a free credit, at most 32 takes for other
-       entries
+     - the destination frees at most 35 credits before one is held for the
+       entry. T0 takes none of them, and each is taken by one of the other 31
+       entries or by one of at most 3 entries allocated by lookups already
+       past T0 when the wait began, each once. From a free credit, at most
+       32 takes for other entries
    * - dataless grant lane
      - 6 cycles in a row (Bank pipeline)
    * - completion write queue
@@ -1542,7 +1543,7 @@ have one:
    * - an entry's grant without data behind T4 grants
      - 6 cycles in a row
    * - an entry's grant-with-data credit
-     - 32 credits freed by its destination, then 32 takes for other entries
+     - 35 credits freed by its destination, then 32 takes for other entries
    * - an entry's completion in the write queue
      - 25 cycles
    * - a miss from its last fill beat, or a hit transaction from its last

@@ -286,7 +286,7 @@ issues.
      - medium
      - T0 takes no grant-with-data credit of a destination while a miss
        entry whose grant is ready waits for one (``ms_gntd_wait``). The
-       destination then frees at most 32 credits before one is held for the
+       destination then frees at most 35 credits before one is held for the
        entry, and the fill stage holds the credit take for at most four
        cycles in a row (Miss entries in the microarchitecture).
      - ``gnt_credit_steal`` (not written), ``credit_steal`` and the credit

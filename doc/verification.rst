@@ -352,7 +352,7 @@ The testbench applies the same count to hit transactions, from the cycle in
 which their last snoop response reaches the unit, and they reach at most 2
 counted cycles. It also checks that an entry whose fill is complete holds a
 data credit of its destination before that destination has freed 40 credits
-(32 takes by the other entries and the 4 buffers, with margin), and its T0
+(35 takes by other entries and the 4 buffers), and its T0
 model takes no credit that ``ms_gntd_wait`` names. The ``credit_steal`` case
 sends T4 hits to core 0 in most cycles while fills arrive close together. The
 release and retirement choices are round-robin arbiters, which the ``limits``
