@@ -49,6 +49,8 @@ static const reg_t spec_regs[] = {
     {"ERR_ADDR_LO", 0x104, ACC_RO, 0, 0},
     {"ERR_ADDR_HI", 0x108, ACC_RO, 0, 0},
     {"ERR_SET", 0x10C, ACC_RO, 0, 0},
+    {"ERR_LOST_LO", 0x110, ACC_RO, 0, 0},
+    {"ERR_LOST_HI", 0x114, ACC_RO, 0, 0},
 };
 
 #define SPEC_REGS ((int)(sizeof spec_regs / sizeof spec_regs[0]))
@@ -184,6 +186,16 @@ static const header_value_t header_values[] = {
     HV("ERR_SET", YL2_ERR_SET),
 #else
     HV_MISSING("ERR_SET"),
+#endif
+#ifdef YL2_ERR_LOST_LO
+    HV("ERR_LOST_LO", YL2_ERR_LOST_LO),
+#else
+    HV_MISSING("ERR_LOST_LO"),
+#endif
+#ifdef YL2_ERR_LOST_HI
+    HV("ERR_LOST_HI", YL2_ERR_LOST_HI),
+#else
+    HV_MISSING("ERR_LOST_HI"),
 #endif
 #ifdef YL2_CNT_BASE
     HV("YL2_CNT_BASE", YL2_CNT_BASE),
@@ -530,6 +542,16 @@ static const header_value_t header_values[] = {
 #else
     HV_MISSING("YL2_ERR_SET_MASK"),
 #endif
+#ifdef YL2_ERR_LOST_HI_MASK
+    HV("YL2_ERR_LOST_HI_MASK", YL2_ERR_LOST_HI_MASK),
+#else
+    HV_MISSING("YL2_ERR_LOST_HI_MASK"),
+#endif
+#ifdef YL2_ERR_LOST_VALID
+    HV("YL2_ERR_LOST_VALID", YL2_ERR_LOST_VALID),
+#else
+    HV_MISSING("YL2_ERR_LOST_VALID"),
+#endif
 #ifdef YL2_CNT_HI_MASK
     HV("YL2_CNT_HI_MASK", YL2_CNT_HI_MASK),
 #else
@@ -689,6 +711,8 @@ static const spec_field_t spec_fields[] = {
     {"YL2_ERR_KIND_READ_RESPONSE", 5},
     {"YL2_ERR_ADDR_HI_MASK", 0xFFFF},
     {"YL2_ERR_SET_MASK", 0x1FF},
+    {"YL2_ERR_LOST_HI_MASK", 0xFFFF},
+    {"YL2_ERR_LOST_VALID", 0x80000000u},
     {"YL2_CNT_HI_MASK", 0xFFFF},
     {"YL2_EVT_READ_HIT", 0},
     {"YL2_EVT_MISS", 1},
