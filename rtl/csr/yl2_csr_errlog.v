@@ -70,23 +70,23 @@ module yl2_csr_errlog #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q    <= {YL2_BANKS{1'b0}};
-      event_lost_q     <= {YL2_BANKS{1'b0}};
+      event_valid_q     <= {YL2_BANKS{1'b0}};
+      event_lost_q      <= {YL2_BANKS{1'b0}};
       event_lost_addr_q <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
-      event_kind_q     <= {(YL2_BANKS * KIND_W) {1'b0}};
-      event_addr_q     <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
-      event_way_q      <= {(YL2_BANKS * YL2_WAY_W) {1'b0}};
-      event_syndrome_q <= {(YL2_BANKS * SYNDROME_W) {1'b0}};
-      event_beat_q     <= {YL2_BANKS{1'b0}};
+      event_kind_q      <= {(YL2_BANKS * KIND_W) {1'b0}};
+      event_addr_q      <= {(YL2_BANKS * YL2_ADDR_W) {1'b0}};
+      event_way_q       <= {(YL2_BANKS * YL2_WAY_W) {1'b0}};
+      event_syndrome_q  <= {(YL2_BANKS * SYNDROME_W) {1'b0}};
+      event_beat_q      <= {YL2_BANKS{1'b0}};
     end else begin
-      event_valid_q    <= loggable;
-      event_lost_q     <= bk_err_lost;
+      event_valid_q     <= loggable;
+      event_lost_q      <= bk_err_lost;
       event_lost_addr_q <= bk_err_lost_addr;
-      event_kind_q     <= bk_err_kind;
-      event_addr_q     <= bk_err_addr;
-      event_way_q      <= bk_err_way;
-      event_syndrome_q <= bk_err_syndrome;
-      event_beat_q     <= bk_err_beat;
+      event_kind_q      <= bk_err_kind;
+      event_addr_q      <= bk_err_addr;
+      event_way_q       <= bk_err_way;
+      event_syndrome_q  <= bk_err_syndrome;
+      event_beat_q      <= bk_err_beat;
     end
   end
 
