@@ -1,18 +1,18 @@
 module yl2_csr_errlog_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [3:0] event_valid_q,
-    input logic [3:0] event_lost_q,
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] event_valid_q,
+    input logic [  3:0] event_lost_q,
     input logic [191:0] event_lost_addr_q,
-    input logic       several_events,
-    input logic       log_open,
-    input logic       clear,
-    input logic       log_valid,
-    input logic       log_overflow,
-    input logic [1:0] log_bank,
-    input logic       hit_overflow,
-    input logic       lost_valid,
-    input logic [47:0] lost_addr
+    input logic         several_events,
+    input logic         log_open,
+    input logic         clear,
+    input logic         log_valid,
+    input logic         log_overflow,
+    input logic [  1:0] log_bank,
+    input logic         hit_overflow,
+    input logic         lost_valid,
+    input logic [ 47:0] lost_addr
 );
 
   `include "dv/sva/yl2_sva_clocking.svh"
@@ -52,7 +52,9 @@ module yl2_csr_errlog_sva (
 
   lost_address_taken :
   assert property (any_lost && (!lost_valid || clear) |=> lost_valid &&
-                   lost_addr == lowest_lost_addr($past(event_lost_q), $past(event_lost_addr_q)));
+                   lost_addr == lowest_lost_addr(
+      $past(event_lost_q), $past(event_lost_addr_q)
+  ));
   lost_address_kept :
   assert property (lost_valid && !clear |=> lost_valid && $stable(lost_addr));
   lost_address_cleared :
