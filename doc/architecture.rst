@@ -542,9 +542,9 @@ reaches the unit (``sn_done_valid``). It retires within 6 counted cycles after
 that cycle, with the same waits and passes left out, because its credit is
 held from the allocation and the steps left are the grant load and acceptance
 and the completion. The miss entry testbench checks that figure for every hit
-transaction (its tests reach 2). The maintenance entry sends no grant. It
-follows the same steps without the grant, and a release when it holds a
-writeback entry, and no checker covers it.
+transaction (its tests reach 2). The maintenance entry sends no grant. After
+its last snoop response it needs its completion and, when it holds a
+writeback entry, the release, and no checker or proof covers that time.
 
 The bound holds for entries that retire. A non-allocating read whose grant
 was not forwarded at its first beat, and a grant without data that has no
@@ -1504,10 +1504,11 @@ before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
 seed 1), and subtracted the memory and snoop times from its latency. The
 fixed part of a kind varied by at most two cycles between samples, and the
 largest is stated. A hit transaction whose snoop response carries data
-forwards it and is faster. Some kinds were seen rarely (the Upgrade hit with snoops once, the
-WriteUncached miss twice and the Atomic miss once). The fixed parts split
-along the path as follows, the split being inferred from the figures of the
-kinds and the four stages from T0 to T4.
+forwards it and is faster. Some kinds were seen rarely (the Upgrade hit with
+snoops once, the WriteUncached miss twice and the Atomic miss once). The
+fixed parts split along the path as below. The split is inferred from the
+figures of the kinds and the four stages from T0 to T4, not counted in the
+RTL.
 
 .. list-table::
    :header-rows: 1
