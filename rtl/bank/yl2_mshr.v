@@ -242,6 +242,7 @@ module yl2_mshr #(
   wire [N-1:0] kind_maint;
   wire [N-1:0] src_avail;
   wire [N-1:0] credit_wait;
+  wire [N-1:0] dest_waited;
   wire [N-1:0] prefetch;
   wire done_gnt;
 
@@ -292,6 +293,7 @@ module yl2_mshr #(
       .kind_maint             (kind_maint),
       .src_avail              (src_avail),
       .credit_wait            (credit_wait),
+      .dest_waited            (dest_waited),
       .prefetch               (prefetch),
       .ms_retire_valid        (ms_retire_valid),
       .ms_retire_idx          (ms_retire_idx),
@@ -487,6 +489,7 @@ module yl2_mshr #(
       .src_avail              (src_avail),
       .credit_wait            (credit_wait),
       .ms_gntd_wait           (ms_gntd_wait),
+      .dest_waited            (dest_waited),
       .prefetch               (prefetch),
       .f1_take                (f1_take),
       .f1_idx                 (f1_idx),

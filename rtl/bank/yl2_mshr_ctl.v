@@ -26,6 +26,7 @@ module yl2_mshr_ctl (
     kind_maint,
     src_avail,
     credit_wait,
+    dest_waited,
     prefetch,
     ms_retire_valid,
     ms_retire_idx,
@@ -127,6 +128,7 @@ module yl2_mshr_ctl (
   output reg [N-1:0] kind_maint;
   input [N-1:0] src_avail;
   output reg [N-1:0] credit_wait;
+  input [N-1:0] dest_waited;
   input [N-1:0] prefetch;
 
   // retirement and completion
@@ -367,9 +369,13 @@ module yl2_mshr_ctl (
 
   wire f1_first = !fill0_q[f1_idx] && !fill1_q[f1_idx];
   wire f1_wants_gnt = gnt_q[f1_idx] && ent_gdat[f1_idx] && !gnt_done_q[f1_idx];
-  wire f1_fwd_now = f1_wants_gnt && (credit_q[f1_idx] || src_avail[f1_idx]);
+
+  // A first beat leaves a free credit to the entries already waiting for its
+  // destination, so newer fills cannot pass them without limit.
+  wire f1_can_take = src_avail[f1_idx] && !dest_waited[f1_idx];
+  wire f1_fwd_now = f1_wants_gnt && (credit_q[f1_idx] || f1_can_take);
   wire f1_forward = f1_first ? f1_fwd_now : ffwd_q[f1_idx];
-  assign f1_take = f1_valid_q && f1_first && f1_wants_gnt && !credit_q[f1_idx] && src_avail[f1_idx];
+  assign f1_take = f1_valid_q && f1_first && f1_wants_gnt && !credit_q[f1_idx] && f1_can_take;
 
   assign ms_fill_valid = f1_valid_q;
   assign ms_fill_beat = f1_beat_q;

@@ -22,6 +22,7 @@ module yl2_mshr_gnt (
     src_avail,
     credit_wait,
     ms_gntd_wait,
+    dest_waited,
     prefetch,
     f1_take,
     f1_idx,
@@ -95,6 +96,7 @@ module yl2_mshr_gnt (
   output reg [N-1:0] src_avail;
   input [N-1:0] credit_wait;
   output reg [YL2_SRCS-1:0] ms_gntd_wait;
+  output reg [N-1:0] dest_waited;
   output reg [N-1:0] prefetch;
 
   // entry chosen for each field read
@@ -230,6 +232,7 @@ module yl2_mshr_gnt (
         if (credit_wait[e] && ent_src[e] == dest[YL2_SRC_W-1:0]) ms_gntd_wait[dest] = 1'b1;
       end
     end
+    for (e = 0; e < N; e = e + 1) dest_waited[e] = ms_gntd_wait[ent_src[e]];
   end
 
   // allocation
