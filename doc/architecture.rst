@@ -468,8 +468,9 @@ passes a read through its empty read queue, so the AR handshake can come two
 cycles after T3. Fill beats are written to the data array (for
 allocating misses) and forwarded to the grant lane in the same cycle when the
 entry holds a grant credit. An allocating miss tries to take the credit when
-its first fill beat arrives. Without one, the grant is read from the array
-once a credit is free. An entry retires when its grant has been issued and its
+its first fill beat arrives, unless another entry already waits for a credit
+of the same destination, which is then served first. Without one, the grant
+is read from the array once a credit is free. An entry retires when its grant has been issued and its
 completion write has reached the array, and it then wakes the requests parked
 on it.
 
@@ -1495,43 +1496,73 @@ Response time
 -------------
 
 In an idle block a request waits for no other work, so its time from
-acceptance to grant is the latency of its path plus the environment's times
-for its memory read and snoops. The figures of the interface specification
-(Response time) were measured that way. A passive monitor at the block's ports
-took every request accepted in an idle block and not followed by another one
-before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
-``grant_snoop``, ``upgrade_lost`` and ``merged_miss`` (default configuration,
-seed 1), and subtracted the memory and snoop times from its latency. The
-fixed part of a kind varied by at most two cycles between samples, and the
-largest is stated. A hit transaction whose snoop response carries data
-forwards it and is faster. Some kinds were seen rarely (the Upgrade hit with
-snoops once, the WriteUncached miss twice and the Atomic miss once). The
-fixed parts split along the path as below. The split is inferred from the
-figures of the kinds and the four stages from T0 to T4, not counted in the
-RTL.
+acceptance to grant is one cycle for each stage on its path plus the
+environment's times for its memory read and snoops. The figures of the
+interface specification (Response time) are counted that way, with the stage
+counts of the hit latency budget (Budgets) and these stages for the other
+paths:
 
 .. list-table::
    :header-rows: 1
 
    * - segment
+     - stages
      - cycles
-   * - acceptance to T0 (request buffer, crossbar, input queue)
-     - 3
+   * - acceptance to T0
+     - request buffer, cport, crossbar, input queue (one more for a second beat)
+     - 4
    * - T0 to T4
+     - T0, T1, T2, T3, T4
+     - 5
+   * - T4 to a grant with data offered
+     - data read, correction, crossbar, cport
      - 4
-   * - T4 to a grant without data offered at the core port
+   * - T4 to a grant without data offered
+     - crossbar, cport
      - 2
-   * - T4 to a grant with data offered (array read and correction, crossbar, cport)
-     - 4
    * - T3 to the AR handshake of a miss
+     - the read is issued two cycles after T3 (Miss entries)
      - 2 + A
    * - last R beat to the forwarded grant offered
-     - 6
-   * - snoops of a hit transaction and the grant by its entry, beyond a hit
-     - 10 + S
-   * - replay of a WriteUncached or Atomic parked on its entry, beyond the
-       read figure of the same outcome
-     - 6 to 8
+     - miss entries, line buffer, grant lane, crossbar, cport
+     - 5
+   * - T3 of a hit transaction to its snoop offered
+     - entry snoop register, ``yl2_snoop``, crossbar, cport
+     - 4
+   * - last snoop response beat to the entry
+     - cport, crossbar, ``yl2_snoop``, entry
+     - 4
+   * - entry to a grant with data offered
+     - grant register, data read, correction, crossbar, cport
+     - 5
+   * - last R beat or snoop response at the entry to the retirement
+     - completion register, write queue, array write, retirement (the
+       unloaded count of Miss entries)
+     - 4
+   * - retirement to T0 of the parked request's replay
+     - wake
+     - 1
+
+The rows add up as follows. A hit without snoops is 4 + 5 + 4 = 13 with data
+and 4 + 5 + 2 = 11 without. A read miss is 4 + 4 (T0 to T3) + 2 + A + R + 5
+= 15 + A + R. A hit transaction with a grant by its entry is 4 + 4 + 4 + S +
+4 + 5 = 21 + S, which also covers an Upgrade's grant without data. A
+WriteUncached or Atomic hit with snoops is parked on its entry and replayed,
+4 + 4 + 4 + S + 4 + 4 + 1 + 5, and then 2 or 4 for its grant, so 28 + S and
+30 + S. A WriteUncached or Atomic miss is 4 + 4 + 2 + A + R + 1 + 4 + 1 + 5,
+and then 2 or 4, so 23 + A + R and 25 + A + R.
+
+A passive monitor at the block's ports checked the counts against the RTL. It
+took every request accepted in an idle block and not followed by another one
+before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
+``grant_snoop``, ``upgrade_lost`` and ``merged_miss`` (default configuration,
+seed 1), and subtracted the memory and snoop times. No sample exceeded its
+count. The largest fixed parts seen were 11 and 9 for hits with and without
+data, 14 for read misses, 21 for hit transactions, 27 and 28 for
+WriteUncached and Atomic hits with snoops and 21 and 22 for those misses, so
+the front and the fill path are counted with some slack. Some kinds were seen
+rarely (the Upgrade hit with snoops once, the WriteUncached miss twice and the
+Atomic miss once).
 
 Under load the waits of the units add up only where each has a limit. These
 have one:

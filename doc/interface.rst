@@ -697,23 +697,23 @@ The environment's part is given per request by these times:
    * - request and outcome
      - cycles at most
    * - ReadShared, ReadUnique, ReadUncached or Atomic hit without snoops
-     - 11
+     - 13
    * - EvictClean, Upgrade or one-beat WriteUncached hit without snoops
-     - 9
+     - 11
    * - EvictDirty or two-beat WriteUncached hit without snoops
-     - 10
+     - 12
    * - ReadShared, ReadUnique, ReadUncached or Upgrade hit with snoops
      - 21 + S
    * - WriteUncached hit with snoops
-     - 27 + S
-   * - Atomic hit with snoops
      - 28 + S
+   * - Atomic hit with snoops
+     - 30 + S
    * - ReadShared, ReadUnique, ReadUncached or Upgrade miss
-     - 14 + A + R
+     - 15 + A + R
    * - WriteUncached miss
-     - 21 + A + R
+     - 23 + A + R
    * - Atomic miss
-     - 22 + A + R
+     - 25 + A + R
 
 No figure is stated for a miss whose victim needs a back-invalidation or a
 writeback, or for I/O transactions.
