@@ -416,8 +416,16 @@ Weaknesses found and not yet fixed:
 - The input queue's arrival order keeps one bit per pair of slots, which
   matches the full age matrix only while a slot is taken under credit.
 - The eviction checker bounds the time from an eviction holding its bank's
-  credit to the crossbar (21 cycles). No end-to-end bound from acceptance to
-  grant is asserted (see Response time in the interface specification).
+  credit to the crossbar (21 cycles). The interface specification states an
+  end-to-end figure only for a request in an otherwise idle block, counted
+  from stage counts and checked against a monitor run of six directed tests.
+  No bound under load is stated yet, because three waits have no limit: a
+  parked request can lose the freed entry, set way or writeback entry to a
+  lookup already in the pipeline, array reads wait behind fill and snoop
+  data writes and behind forwarded lines on the grant lane, and new requests
+  wait at T0 behind replays and evictions. Misses whose victim needs a
+  back-invalidation or a writeback and I/O transactions have no figure even
+  in an idle block.
 - The address kept for the first lost error (`ERR_LOST_LO`, `ERR_LOST_HI`)
   is checked by `yl2_csr_errlog_sva` and `yl2_bank_err_sva` only. No test
   loses an error (`cover_error_lost` is a known issue), so the registers have
