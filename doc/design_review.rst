@@ -285,10 +285,11 @@ issues.
        wait.
      - medium
      - T0 takes no grant-with-data credit of a destination while a miss
-       entry whose grant is ready waits for one (``ms_gntd_wait``). The
-       destination then frees at most 35 credits before one is held for the
-       entry, and the fill stage holds the credit take for at most four
-       cycles in a row (Miss entries in the microarchitecture).
+       entry whose grant is ready waits for one (``ms_gntd_wait``), and the
+       fill stage takes none for a newer entry then either. The destination
+       then frees at most 35 credits before one is held for the entry, and
+       the fill stage holds the credit take for at most four cycles in a row
+       (Miss entries in the microarchitecture).
      - ``gnt_credit_steal`` (not written), ``credit_steal`` and the credit
        return check of the miss entry testbench, and the check of T0's
        credit takes in the lookup testbench
@@ -316,3 +317,21 @@ issues.
        times.
      - miss entry testbench; ``mshr_retire:limits`` extended to both
        arbiters (not written)
+   * - No end-to-end bound under load can be composed. A request parked on
+       any entry, its set or a writeback entry can lose the freed resource to
+       a lookup already in T1 to T3, again at every later wake, since the
+       decision allocates whenever one is free.
+     - medium
+     - None yet. Entry and writeback parks need a wake that holds the freed
+       resource for the oldest waiter, set and line parks a limit on parking
+       again, and T0 an age override for a request that has waited long.
+     - none
+   * - Array reads of a sub-bank wait behind its fill and snoop data writes,
+       and forwarded lines close the grant-with-data lane to array grants, so
+       a stream of forwarded fills (one line in two cycles) holds every array
+       grant, hits included.
+     - medium
+     - None yet.
+     - none (``gnt_credit_steal`` on the verification branch shows hits of
+       core 0 waiting over 2,000 cycles beside other cores' misses, cause
+       not traced)
