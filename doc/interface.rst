@@ -673,7 +673,9 @@ figure holds when all of the following are true:
   and no AXI read or write is outstanding on any memory master;
 - no other request and no I/O transaction is accepted until the grant is
   offered;
-- a miss finds an invalid way, or a victim that is clean and held by no L1.
+- a miss finds an invalid way, or a victim that is clean and held by no L1;
+- no lookup of the request meets a tag or state error, since a correctable
+  error repeats the lookup and an uncorrectable one takes a way out of use.
 
 The environment's part is given per request by these times:
 
