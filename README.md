@@ -384,13 +384,14 @@ Weaknesses found and not yet fixed:
   the RTL (T0 takes no data credit a waiting miss entry needs, and T0 skips
   a lookup for an entry's grant without data held off for two cycles). The
   top-level tests `gnt_credit_steal` and `gntn_starve` are not in this
-  branch. Run from a copy of their branch against this RTL (default
-  configuration, seed 1), `gntn_starve` passed, with each Upgrade granted 13
-  cycles after its snoop response, and `gnt_credit_steal` failed its age
-  check of 2,000 cycles on core 0's ReadUncached hits accepted at cycles 667
-  to 683, as it does on the RTL before the fix. The cause was not traced.
-  Such hits need data array reads, which have no limit under load (Response
-  time in the microarchitecture document).
+  branch. Added to a copy of this RTL at commit 22ca2bb (default
+  configuration, seed 1), both passed. In `gntn_starve` each of the three
+  Upgrades was granted 13 cycles after its snoop response. In
+  `gnt_credit_steal` the miss of core 0 was granted in all 11 settings, at
+  most 814 cycles after its last R beat, and core 0's ReadUncached hits still
+  took up to 20,797 cycles to their last grant beat. The cause of that wait
+  was not traced. Such hits need data array reads, which have no limit under
+  load (Response time in the microarchitecture document).
   The `credit_steal` case of the miss entry testbench checks that a waiting
   entry gets a credit within 40 returned ones, but it does not show the
   steal: with its T0 model ignoring `ms_gntd_wait` it saw at most 6 credits
