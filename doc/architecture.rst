@@ -543,9 +543,11 @@ reaches the unit (``sn_done_valid``). It retires within 6 counted cycles after
 that cycle, with the same waits and passes left out, because its credit is
 held from the allocation and the steps left are the grant load and acceptance
 and the completion. The miss entry testbench checks that figure for every hit
-transaction (its tests reach 2). The maintenance entry sends no grant. After
-its last snoop response it needs its completion and, when it holds a
-writeback entry, the release, and no checker or proof covers that time.
+transaction (its tests reach 2). The maintenance entry sends no grant and
+retires within the same 6 counted cycles after its last snoop response, the
+steps left being its completion and, when it holds a writeback entry, the
+release. The testbench's maintenance case checks that (it reaches 2), and no
+proof covers either kind.
 
 The bound holds for entries that retire. A non-allocating read whose grant
 was not forwarded at its first beat, and a grant without data that has no

@@ -301,9 +301,9 @@ issues.
      - medium
      - T0 issues no lookup in the cycle after an entry's grant without data
        has been held off the lane for two cycles, so it is held off for at
-       most six cycles in a row. A hit transaction retires within 6 counted
-       cycles after its last snoop response. The maintenance entry has no
-       grant and no checked bound.
+       most six cycles in a row. A hit transaction, and the maintenance entry,
+       which has no grant, retire within 6 counted cycles after the last
+       snoop response.
      - ``gntn_starve`` (not written), ``gntn_lane_wait`` in
        ``yl2_mshr_sva``, the lane check of the lookup testbench and the hit
        transaction check of the miss entry testbench

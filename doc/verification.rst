@@ -348,9 +348,9 @@ rests on the proof. With the figure lowered to 1 the testbench fails
 with the figure at 5 (smtbmc bitwuzla, depth 24, 828 s) found no retirement
 after 6 counted cycles, so whether the bound is reached is not known.
 
-The testbench applies the same count to hit transactions, from the cycle in
-which their last snoop response reaches the unit, and they reach at most 2
-counted cycles. It also checks that an entry whose fill is complete holds a
+The testbench applies the same count to hit transactions and, in its
+maintenance case, to the maintenance entry, from the cycle in which the last
+snoop response reaches the unit, and both reach at most 2 counted cycles. It also checks that an entry whose fill is complete holds a
 data credit of its destination before that destination has freed 40 credits
 (35 takes by other entries and the 4 buffers), and its T0
 model takes no credit that ``ms_gntd_wait`` names. The ``credit_steal`` case

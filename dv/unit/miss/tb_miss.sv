@@ -1672,6 +1672,8 @@ module tb_miss;
     int set, way, wb_idx, owner;
     int snoops, responses_due, wb_beats, releases, completions, reads, grants;
     bit retired, completion_done;
+    int last_response, maint_wait;
+    bit cmp_accepted;
     logic [255:0] owner_data[2];
     int response_at[8];
     bit response_sent[8];
@@ -1732,9 +1734,19 @@ module tb_miss;
       fail($sformatf("maintenance entry free %0d, %0d miss entries free", ms_maint_free,
                      ms_free_count));
 
+    last_response = -1;
+    maint_wait = 0;
+    cmp_accepted = 1'b0;
     for (int t = 0; t < 400 && !retired; t++) begin
       @(posedge clk);
       cycle++;
+
+      // counted cycles after the last snoop response, with the completion waits left out
+      if (last_response >= 0 && t > last_response &&
+          (ms_cmp_valid || (cmp_accepted && t <= cmp_done_at)))
+        maint_wait++;
+      if (sn_done_valid && sn_done_idx == YL2_MSHR_MAINT) last_response = t;
+
       if (xb_srsp_valid && xb_srsp_last) delivered++;
       xb_snp_credit <= '0;
       xb_srsp_valid <= 1'b0;
@@ -1809,6 +1821,7 @@ module tb_miss;
                          ms_cmp_tag_valid, ms_cmp_dir, ms_cmp_set, ms_cmp_way));
         if (delivered != 8) fail($sformatf("completion after %0d of 8 responses", delivered));
         cmp_done_at = t + 3;
+        cmp_accepted = 1'b1;
       end
       if (t == cmp_done_at) begin
         tp_cmp_done_valid <= 1'b1;
@@ -1820,6 +1833,15 @@ module tb_miss;
         if (ms_retire_idx != YL2_MSHR_MAINT || int'(ms_retire_set) != set)
           fail($sformatf("retirement of entry %0d set %0d", ms_retire_idx, ms_retire_set));
         if (!completion_done) fail("maintenance entry retires before its completion is written");
+        if (last_response < 0) fail("maintenance entry retires before its snoop responses");
+        else begin
+          $display("  maintenance entry retires %0d counted cycles after its last snoop response",
+                   t - last_response - 1 - maint_wait);
+          if (t - last_response - 1 - maint_wait > RETIRE_BOUND)
+            fail($sformatf(
+                 "maintenance entry retires %0d cycles after its last snoop response beyond %0d cycles of completion waits",
+                 t - last_response, maint_wait));
+        end
         retired = 1'b1;
       end
     end

@@ -398,7 +398,8 @@ Weaknesses found and not yet fixed:
   returned during one wait, and 5 with the mask, because that model takes a
   credit only in the cycle it becomes free.
   The retirement proof still shows safety, not progress (see the formal
-  item). The maintenance entry has no checked bound.
+  item). Hit transactions and the maintenance entry are held to 6 counted
+  cycles after their last snoop response by the miss entry testbench only.
 - The bank monitor does not print the cycles in which the completion write
   queue holds T0.
 - Gaps in what the random tests reach, found by reading the stimulus against
