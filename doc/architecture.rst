@@ -1580,8 +1580,8 @@ have one:
      - 35 credits freed by its destination, then 32 takes for other entries
    * - an entry's completion in the write queue
      - 25 cycles
-   * - a miss from its last fill beat, or a hit transaction from its last
-       snoop response, to retirement
+   * - a miss from its last fill beat, or a hit transaction or the
+       maintenance entry from its last snoop response, to retirement
      - 6 counted cycles (Miss entries)
    * - an eviction holding its credit, to the crossbar
      - 21 cycles
