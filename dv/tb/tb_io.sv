@@ -393,6 +393,20 @@ module tb_io #(
   endfunction
 
   // random burst inside a region or from a line of the shared pool
+  // knobs given on the command line replace the ones the test set
+  function automatic void take_plusargs();
+    int value;
+    if ($value$plusargs("io_issue_pct=%d", value)) issue_pct = value;
+    if ($value$plusargs("io_write_pct=%d", value)) write_pct = value;
+    if ($value$plusargs("io_narrow_pct=%d", value)) narrow_pct = value;
+    if ($value$plusargs("io_long_pct=%d", value)) long_pct = value;
+    if ($value$plusargs("io_fixed_pct=%d", value)) fixed_pct = value;
+    if ($value$plusargs("io_wrap_pct=%d", value)) wrap_pct = value;
+    if ($value$plusargs("io_illegal_pct=%d", value)) illegal_pct = value;
+    if ($value$plusargs("io_strobe_random_pct=%d", value)) strobe_random_pct = value;
+    if ($value$plusargs("io_ids=%d", value)) id_count = value;
+  endfunction
+
   function automatic void random_txn();
     bit write;
     int id;

@@ -68,11 +68,22 @@ package tb_pkg;
   bit grant_hold[CORES];
   int capacity[CORES];
   int max_outstanding[CORES];
+  int write_full_pct[CORES];
+  int stride_pct[CORES];
+  int error_pct[CORES];
 
   logic [63:0] last_load[CORES];
 
   // shared line pool of the random stimulus
   logic [41:0] pool[$];
+
+  // Lines holding injected poison take no WriteUncached, because the outcome of a write over a
+  // poisoned beat is not stated.
+  logic [41:0] error_pool[$];
+  bit error_lines[logic [41:0]];
+
+  // stride streams run in regions of their own
+  longint stream_loads = 0;
 
   int seed = 1;
   int amo_enabled = 1;
@@ -212,6 +223,12 @@ package tb_pkg;
     longint store_sequence;
     longint write_sequence;
     longint rng_state;
+
+    // stride stream
+    logic [35:0] stream_region;
+    int stream_offset;
+    int stream_stride;
+    int stream_left;
 
     // statistics
     longint grants = 0;
@@ -473,6 +490,30 @@ package tb_pkg;
       endcase
     endfunction
 
+    // next access of the stride stream, in a fresh 4 KiB region once the stream has run out
+    function void stride_command();
+      cmd_t command;
+      int next;
+      next = stream_offset + stream_stride;
+      if (stream_left <= 0 || next < 0 || next > 63) begin
+        int strides[8] = '{1, 1, 2, 3, 4, -1, -2, -3};
+        stream_region = 36'(random64());
+        stream_stride = strides[random_below(8)];
+        stream_offset = stream_stride > 0 ? random_below(8) : 63 - random_below(8);
+        stream_left = 8 + random_below(16);
+        next = stream_offset;
+      end
+      command = '0;
+      command.kind = chance(20) ? 4'(CMD_STORE) : 4'(CMD_LOAD);
+      command.addr = {stream_region, 6'(next), 3'(random_below(8)), 3'd0};
+      if (pending.exists(command.addr[47:6])) return;
+      if (execute(command)) begin
+        stream_offset = next;
+        stream_left--;
+        stream_loads++;
+      end
+    endfunction
+
     // random command on the shared pool
     function void random_command();
       cmd_t command;
@@ -480,7 +521,13 @@ package tb_pkg;
       int roll;
       int total;
       if (pool.size() == 0) return;
-      line = pool[random_below(pool.size())];
+      if (chance(stride_pct[core_id])) begin
+        stride_command();
+        return;
+      end
+      if (error_pool.size() > 0 && chance(error_pct[core_id]))
+        line = error_pool[random_below(error_pool.size())];
+      else line = pool[random_below(pool.size())];
       if (pending.exists(line)) return;
 
       command = '0;
@@ -501,8 +548,14 @@ package tb_pkg;
         command.kind = 4'(CMD_LOAD);
       end else if (roll < total - write_uncached_pct[core_id] - atomic_pct[core_id]) begin
         command.kind = 4'(CMD_READ_UNCACHED);
+      end else if (roll < total - atomic_pct[core_id] && error_lines.exists(line)) begin
+        command.kind = 4'(CMD_READ_UNCACHED);
       end else if (roll < total - atomic_pct[core_id]) begin
         command.kind = 4'(CMD_WRITE_UNCACHED);
+        if (chance(write_full_pct[core_id])) begin
+          command.two_beats = 1'b1;
+          command.mask = '1;
+        end
       end else begin
         command.kind = 4'(CMD_ATOMIC);
         command.amo_op = 4'(random_below(9));
@@ -630,6 +683,7 @@ package tb_pkg;
       grant_beat = 1'b0;
       store_sequence = 0;
       write_sequence = 0;
+      stream_left = 0;
       rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 8) ^ longint'(core_id) ^ 64'd1;
     endfunction
 
@@ -651,9 +705,14 @@ package tb_pkg;
       grant_hold[core] = 1'b0;
       capacity[core] = 64;
       max_outstanding[core] = 8;
+      write_full_pct[core] = 0;
+      stride_pct[core] = 0;
+      error_pct[core] = 0;
       cmd_queue[core].delete();
     end
     pool.delete();
+    error_pool.delete();
+    error_lines.delete();
   endfunction
 
   function automatic void push(input int core, input int kind, input logic [47:0] addr);

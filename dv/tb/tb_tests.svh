@@ -28,6 +28,11 @@
   longint next_tag = 64;
   int scenario_count = 0;
 
+  // tags of the random pool: small and counted, or drawn over every tag bit
+  bit pool_wide = 1'b0;
+  bit pool_lines[logic [41:0]];
+  longint pool_next_tag = 200000;
+
   // scenario helpers, compiled once as class methods
   class tb_scenario;
 
@@ -128,7 +133,33 @@
         bank = int'($urandom_range(BANKS - 1));
         if (hot_sets > 0) set = int'($urandom_range(hot_sets - 1)) * 5 % SETS;
         else set = int'($urandom_range(SETS - 1));
-        pool.push_back(make_line(bank, set, longint'(index) + 1000, SET_BITS));
+        if (pool_wide) pool.push_back(unique_line(bank, set));
+        else pool.push_back(make_line(bank, set, longint'(index) + 1000, SET_BITS));
+      end
+    endfunction
+
+    static function logic [41:0] unique_line(input int bank, input int set);
+      logic [41:0] line;
+      do begin
+        longint tag;
+        if (pool_wide) tag = longint'({$urandom, $urandom}) & ((longint'(1) << TAG_BITS) - 1);
+        else tag = pool_next_tag++;
+        line = make_line(bank, set, tag, SET_BITS);
+      end while (pool_lines.exists(line));
+      pool_lines[line] = 1'b1;
+      return line;
+    endfunction
+
+    // more lines than a set holds, crowded into a few sets of every bank
+    static function void hot_pool(input int lines, input int sets);
+      int chosen[BANKS][$];
+      for (int bank = 0; bank < BANKS; bank++)
+        for (int index = 0; index < sets; index++)
+          chosen[bank].push_back(int'($urandom_range(SETS - 1)));
+      for (int index = 0; index < lines; index++) begin
+        int bank;
+        bank = index % BANKS;
+        pool.push_back(unique_line(bank, chosen[bank][$urandom_range(sets - 1)]));
       end
     endfunction
 
@@ -161,4 +192,12 @@
 
   function automatic void random_pool(input int lines, input int hot_sets);
     tb_scenario::random_pool(lines, hot_sets);
+  endfunction
+
+  function automatic logic [41:0] unique_line(input int bank, input int set);
+    return tb_scenario::unique_line(bank, set);
+  endfunction
+
+  function automatic void hot_pool(input int lines, input int sets);
+    tb_scenario::hot_pool(lines, sets);
   endfunction

@@ -428,6 +428,7 @@
                                input int capacity_lines);
       int cycles;
       if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+      random_tests::knobs(same_sets ? 0 : 48);
       io_regions(regions, lines, same_sets);
       random_pool(64, same_sets ? 2 : 0);
       for (int core = 0; core < CORES; core++) begin
@@ -444,16 +445,15 @@
       u_io.bready_pct = 70;
       u_io.illegal_pct = 3;
       u_io.long_pct = 8;
+      random_tests::setup(1'b1);
       random_all(1'b1);
       u_io.random_on = 1'b1;
-      for (int done = 0; done < cycles; done += 8000) begin
-        run_cycles(cycles - done < 8000 ? cycles - done : 8000);
-        io_checkpoint();
-      end
+      random_tests::traffic(cycles, 1'b1);
       u_io.random_on = 1'b0;
       random_all(1'b0);
       io_wait(20);
       u_io.report();
+      random_tests::report();
     endtask
 
     // poisoned line beats answer SLVERR, others OKAY
