@@ -433,6 +433,154 @@ Checkers in simulation
        the four round-robin arbiters
      - miss entry testbench, top-level tests
 
+Random tests
+------------
+
+``random``, ``random_small``, ``io_random`` and ``io_random_small`` run every
+core from the random generator of its L1 model over a shared pool of lines,
+with idle points every 8,000 cycles at which inclusion is checked. Each run
+reads its knobs from plusargs. Without ``+reach`` every knob keeps the value
+of the first column below, which is the stimulus of the entries listed before
+the knobs existed. ``+reach`` sets the second column, and a plusarg of a
+knob's own name replaces either value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - with ``+reach``
+     - effect
+   * - ``load_pct``, ``store_pct``, ``evict_pct``, ``read_uncached_pct``,
+       ``write_uncached_pct``, ``atomic_pct``
+     - 40, 35, 5, 8, 6, 6
+     - the same
+     - weights of the request kinds on the pool
+   * - ``hot_lines``, ``hot_sets``
+     - 0, 1
+     - 80 (0 for the small tests), 1
+     - extra pool lines spread over ``hot_sets`` sets of every bank, more
+       than a set holds, so victims are taken and back-invalidated under
+       traffic at every set count
+   * - ``stride_pct``
+     - 0
+     - 10
+     - share of commands that continue a per-core stride stream (loads, a
+       fifth of them stores) through a fresh 4 KiB region, with strides of
+       -3 to 4 lines
+   * - ``pref_ctrl``
+     - 0
+     - 1
+     - ``PREF_CTRL`` written at the start and at every idle point, enabled,
+       with a degree of 1 to 9 and a threshold of 4 to 40
+   * - ``write_full_pct``
+     - 0
+     - 30
+     - share of WriteUncached requests that write the whole line
+   * - ``wide_tags``
+     - 0
+     - 1
+     - pool tags drawn over every tag bit, so requests reach address bit 47
+   * - ``error_pct``
+     - 0
+     - 5
+     - share of commands sent to the lines holding injected errors
+   * - ``mem_errors``
+     - 0
+     - 1
+     - at every idle point, a line poisoned in memory (``ruser``), a fill
+       answered with SLVERR or DECERR, and a writeback answered with SLVERR
+   * - ``ecc``
+     - 0
+     - 1
+     - at every idle point, single-bit data flips in six pool lines and a
+       double-bit flip in one word of a dirty line that no L1 holds
+   * - ``scrub_interval``
+     - 0 (off)
+     - 64
+     - ``SCRUB_INTERVAL``, with ``SCRUB_CTRL`` enabled from the start
+   * - ``maint_gap``
+     - 0 (off)
+     - 400
+     - maintenance under traffic, one operation per gap of up to this many
+       cycles
+   * - ``io_issue_pct``, ``io_write_pct``, ``io_narrow_pct``, ``io_long_pct``,
+       ``io_fixed_pct``, ``io_wrap_pct``, ``io_illegal_pct``,
+       ``io_strobe_random_pct``, ``io_ids``
+     - as the I/O test sets them
+     - the same
+     - knobs of the I/O master
+
+Errors are injected so that the reference model's poison handling stays
+exact. A ``ruser`` error poisons the beat in the memory model, so every read
+of the line returns it. A read response error is answered to a ReadUnique of
+a fresh line, with memory errors on for that bank alone while the ports are
+idle, and the core stores to the line at once, so the poison reaches memory
+through a dirty writeback. The SLVERR write response is given to the
+writeback of a dedicated dirty line cleaned through ``MNT_CMD``, and a core
+then writes the whole line, so the test does not depend on what memory keeps
+after an error. A double-bit flip goes into a dirty line that no L1 holds. The
+model is told of every poisoned beat, and lines holding injected poison take
+no WriteUncached, because the outcome of a write over a poisoned beat is not
+stated. A line takes at most one flip, and no flip goes into a line holding
+poison.
+
+Maintenance picks clean or clean and invalidate of a pool line by address
+(memory is then compared with the window of values since the operation
+started, except in the I/O tests), clean or clean and invalidate of a random
+way in the set of a pool line, or an invalidate of a dedicated line modified
+by one core, after which memory must be unchanged. The patrol scrub is
+measured at every idle point: one data bit is flipped in a way of every set
+that holds a line without poison or earlier flip, and the data corrected
+counters of the four banks (event 13) are read before and after 24 scrub
+intervals with every port idle, when only the scrub reads the data array.
+
+At its end a run with any knob on prints ``REACH`` lines with the counts
+below and fails when a knob that is on reached nothing. Counts at the ports
+are taken by the testbench, and the others are read from the event counters
+of the four banks through APB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reach point
+     - count
+     - required when
+   * - L2 victims held by L1s
+     - back-invalidations (event 5), writebacks (event 3) printed beside them
+     - ``hot_lines`` above 0
+   * - prefetches
+     - stride accesses, and prefetches issued (event 7) with ``PREF_EN`` = 1
+     - ``stride_pct`` above 0, and ``pref_ctrl`` for the prefetches
+   * - WriteUncached
+     - full-line and partial requests at the core ports
+     - ``write_full_pct`` above 0 for full lines, ``write_uncached_pct`` for
+       partial ones
+   * - Atomic
+     - requests per operation and size at the core ports, all 18 bins
+     - ``atomic_pct`` above 0
+   * - memory errors
+     - R beats with ``rresp`` other than OKAY or ``ruser`` set, and B with
+       ``bresp`` other than OKAY
+     - ``mem_errors``
+   * - data ECC
+     - single and double flips made, with the corrected and poisoned beat
+       counts (events 13 and 14) printed beside them
+     - ``ecc``
+   * - patrol scrub
+     - corrected beats in the idle windows
+     - ``scrub_interval`` above 0
+   * - maintenance
+     - operations by address and by set and way
+     - ``maint_gap`` above 0
+   * - address range
+     - line address bits seen both 0 and 1 in requests, 42 required
+     - ``wide_tags``
+
+The entries with ``+reach`` in ``dv/tests/list.txt`` run 20,000 cycles each
+in the default configuration, at 32 sets and with every option left out, and
+``dv/tests/soak.txt`` repeats them with more seeds at 40,000 cycles.
+
 Coverage
 --------
 

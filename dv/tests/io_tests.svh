@@ -428,7 +428,7 @@
                                input int capacity_lines);
       int cycles;
       if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-      random_tests::knobs(same_sets ? 0 : 48);
+      random_tests::knobs(same_sets ? 0 : 80);
       io_regions(regions, lines, same_sets);
       random_pool(64, same_sets ? 2 : 0);
       for (int core = 0; core < CORES; core++) begin

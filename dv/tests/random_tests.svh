@@ -53,7 +53,6 @@
   int random_maint_invalidate = 0;
   int random_pref_writes = 0;
   bit random_flipped[logic [41:0]];
-  logic [41:0] random_write_error_lines[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -120,14 +119,13 @@
           (random_pref_ctrl && PREF_EN != 0);
     endfunction
 
-    static function void error_write_line(input logic [41:0] line);
+    static function void error_write_line(input logic [41:0] line, input bit error);
       case (int'(line[1:0]))
-        0: gen_mem[0].u_mem.error_line(line, 1'b1);
-        1: gen_mem[1].u_mem.error_line(line, 1'b1);
-        2: gen_mem[2].u_mem.error_line(line, 1'b1);
-        default: gen_mem[3].u_mem.error_line(line, 1'b1);
+        0: gen_mem[0].u_mem.error_line(line, error);
+        1: gen_mem[1].u_mem.error_line(line, error);
+        2: gen_mem[2].u_mem.error_line(line, error);
+        default: gen_mem[3].u_mem.error_line(line, error);
       endcase
-      random_write_error_lines.push_back(line);
     endfunction
 
     static function void add_error_line(input logic [41:0] line);
@@ -160,12 +158,6 @@
       end
       if (random_hot_lines > 0) hot_pool(random_hot_lines, random_hot_sets);
       if (io) u_io.take_plusargs();
-      if (random_mem_errors)
-        for (int index = 0; index < 4; index++) begin
-          int back;
-          back = int'($urandom_range(pool.size() / 2));
-          error_write_line(pool[pool.size()-1-back]);
-        end
       if (random_pref_ctrl && PREF_EN != 0) program_prefetch();
       if (random_scrub_interval > 0) begin
         csr_tests::csr_write("SCRUB_INTERVAL", 32'(random_scrub_interval));
@@ -278,19 +270,30 @@
       random_response_lines++;
     endtask
 
-    // a dirty line whose write-back is answered with SLVERR, cleaned through MNT_CMD
+    // The data memory keeps after an SLVERR write is not stated, so the line is written whole
+    // by a core before anything can read it from memory again.
     static task write_error_clean();
-      for (int tries = 0; tries < 4 * pool.size(); tries++) begin
-        logic [41:0] line;
-        int way;
-        logic [DIR_BITS-1:0] dir;
-        line = pool[$urandom_range(pool.size() - 1)];
-        if (!dir_lookup(line, way, dir) || !dir[2]) continue;
-        error_write_line(line);
-        csr_tests::csr_mnt_address(RANDOM_MNT_CLEAN, {line, 6'd0}, "clean of a line with a write error");
-        random_error_cleans++;
+      logic [41:0] line;
+      int core;
+      int way;
+      logic [DIR_BITS-1:0] dir;
+      line = fresh_line();
+      core = int'($urandom_range(CORES - 1));
+      push(core, CMD_STORE, {line, 3'($urandom_range(7)), 3'd0});
+      push(core, CMD_EVICT, {line, 6'd0});
+      wait_core(core);
+      wait_idle(20);
+      if (!dir_lookup(line, way, dir) || !dir[2]) begin
+        $display("RANDOM note: line %h not dirty in the L2 before the write error", {line, 6'd0});
         return;
       end
+      error_write_line(line, 1'b1);
+      csr_tests::csr_mnt_address(RANDOM_MNT_CLEAN, {line, 6'd0}, "clean of a line with a write error");
+      error_write_line(line, 1'b0);
+      push_write((core + 1) % CORES, {line, 6'd0}, '1, 1'b1);
+      wait_core((core + 1) % CORES);
+      wait_idle(16);
+      random_error_cleans++;
     endtask
 
     // data ECC, at an idle point
