@@ -579,7 +579,97 @@ of the four banks through APB.
 
 The entries with ``+reach`` in ``dv/tests/list.txt`` run 20,000 cycles each
 in the default configuration, at 32 sets and with every option left out, and
-``dv/tests/soak.txt`` repeats them with more seeds at 40,000 cycles.
+``dv/tests/soak.txt`` repeats them with more seeds at 40,000 cycles. Every one
+of the ten list entries passed in one run of ``dv/tb/run.sh``, with the counts
+below. Every entry reached all 18 Atomic bins, all 42 address bits, three
+double flips and three B errors. With every option left out the Atomics are
+granted with ``error`` set, and no prefetch can be issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - back-invalidations
+     - prefetches issued
+     - full-line writes
+     - R error beats
+     - scrub corrections
+     - maintenance by address, by set and way
+   * - ``random``, seed 31
+     - 755
+     - 2,134
+     - 527
+     - 12
+     - 355
+     - 28, 31
+   * - ``random``, seed 32
+     - 793
+     - 2,357
+     - 518
+     - 10
+     - 283
+     - 22, 37
+   * - ``random`` ``SETS=32``, seed 31
+     - 950
+     - 1,099
+     - 417
+     - 10
+     - 299
+     - 13, 37
+   * - ``random`` ``SETS=32``, seed 32
+     - 892
+     - 1,261
+     - 389
+     - 9
+     - 308
+     - 21, 32
+   * - ``random_small`` ``SETS=32``, seed 31
+     - 551
+     - 1,557
+     - 403
+     - 24
+     - 295
+     - 19, 39
+   * - ``random``, no option, seed 31
+     - 892
+     - none built
+     - 543
+     - 8
+     - 298
+     - 23, 36
+   * - ``random``, no option, seed 32
+     - 937
+     - none built
+     - 575
+     - 12
+     - 240
+     - 23, 34
+   * - ``io_random``, seed 31
+     - 252
+     - 805
+     - 572
+     - 9
+     - 333
+     - 17, 37
+   * - ``io_random``, seed 32
+     - 171
+     - 1,991
+     - 560
+     - 11
+     - 339
+     - 24, 40
+   * - ``io_random_small`` ``SETS=32``, seed 31
+     - 20
+     - 452
+     - 378
+     - 8
+     - 292
+     - 21, 35
+
+The entries listed before the knobs existed (``random`` seeds 1, 2, 3 and
+202, ``random_small`` at 32 sets, the two entries without options,
+``io_random`` seeds 1 and 2 and ``io_random_small`` seeds 1 and 2) passed in
+the same run.
 
 Coverage
 --------
