@@ -671,6 +671,14 @@ The entries listed before the knobs existed (``random`` seeds 1, 2, 3 and
 ``io_random`` seeds 1 and 2 and ``io_random_small`` seeds 1 and 2) passed in
 the same run.
 
+The fourteen soak entries with ``+reach`` (40,000 cycles) were run once. All
+passed except ``random`` at 128 sets, seed 41, in which the scrub bound
+assertion of the lookup pipeline checker fires in bank 3 while a maintenance
+operation of that bank is in progress. The Patrol scrub section of the
+interface specification lifts the scrub bound while such an operation waits
+for its lookups, and the checker does not leave those cycles out, so the entry
+is listed as a known issue.
+
 Coverage
 --------
 
