@@ -442,6 +442,285 @@ valid in-service way not yet scrubbed to ``yl2_data`` as a scrub request
 (``tp_dreq_op_t4`` = 4). Ways reserved by entries are skipped. The lookup
 that sends the last way, or that finds no way left, ends the set.
 
+Re-staged pipeline
+~~~~~~~~~~~~~~~~~~
+
+The RTL still has the five-stage pipeline described above. It moves to the
+re-staged pipeline of this subsection, which keeps the five stages and their
+names but moves work between them so that every stage fits the 2,353 ps
+clock at the ASAP7 slow corner. T0 only chooses, and the array address is
+driven from the T1 registers. T1 also runs the miss entry match. T2 checks
+the row, compares the tags and chooses the victim. T3 decides from
+registered inputs only, and T4 writes. The lookup in T3 no longer feeds
+the match or the victim choice of the lookup behind it, because set spacing
+at T0 keeps every pair of lookups of one set at least three stages apart.
+
+Every stage must fit 2,118 ps, the period less the 10% setup uncertainty of
+the layout constraints, and flop clock-to-output and setup take about 90 ps
+of that. The estimates below are from logic depth, scaled by the 1.1 ns of a
+32-bit add stage at the slow corner. The tag and state macros
+(fakeregfile_128x64) give their data 218 ps after the clock and need their
+address and enable 50 ps before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 38 22
+
+   * - stage
+     - reads
+     - computes
+     - estimate
+   * - T0
+     - registers only: the eligibility vectors of the request and eviction
+       slots, the age matrix, the round-robin pointers, the service
+       requests and the T0 hold flop
+     - oldest replay, eviction and new request round robin, prefetch, service
+       choice, the slot header into T1. From the choice, the slot phases and
+       the eligibility vectors of the next cycle.
+     - 1,000 ps to the T1 registers, 1,400 ps to the eligibility vectors
+   * - T1
+     - T1 registers, the registered miss entries, the grant credit counters,
+       ``ms_gntd_take`` of the cycle, the set in T2
+     - array address and read enable straight from the T1 registers. Line
+       and victim line compare against the 33 entries, reserved ways of the
+       set, merge and adoption flags. Grant credit take, and the bubble
+       check of the pick against the credit and the set in T2.
+     - 200 ps to the macro pins, 1,100 ps for the match, 900 ps for the
+       credit take
+   * - T2
+     - array rows with the write of the cycle merged by ``yl2_dir``, T2
+       registers, the reserved ways from T1, the head of the completion
+       write queue
+     - SECDED check and correction of the 16 tag and 16 state words, tag
+       compare and hit way, victim choice (``yl2_repl``) beside it, error
+       way and syndrome. The queue head is merged into the row on its way
+       to T3.
+     - 1,550 ps through the victim choice, 1,350 ps through the hit
+   * - T3
+     - registers only: the row and header, the hit way, the victim way, the
+       match and the wake events recorded since T1, ``ms_free_count``,
+       ``ms_maint_free``, the lowest free miss and writeback entries,
+       ``mm_wb_avail``, the flush state
+     - outcome, allocation and merge, writeback reservation, slot outcome
+       and credit returns, the row write and the choice of the write of the
+       next cycle
+     - 1,550 ps, with the allocation enables in ``yl2_mshr``
+   * - T4
+     - T4 registers and the write port registers
+     - array write, data request to ``yl2_data``, dataless grant onto the
+       lane, grant issue count to ``yl2_snoop``
+     - 400 ps
+
+T2 is the deepest stage that holds a RAM read. The victim choice ends in its
+one-hot way, and T3 selects the victim's tag and directory word with it. No
+stage holds the victim choice and a compare or decode of its result, and no
+stage holds a match followed by a priority pick and a RAM address. The
+worst path of the present pipeline ran from the T3 header through the
+decision, the victim choice and the entry match into the next T3 (about
+3,700 ps). That loop is broken at three places: the victim is chosen in T2,
+the match no longer depends on the merge of the cycle, and the lowest free
+miss entry is a register.
+
+Set spacing
+^^^^^^^^^^^
+
+A lookup holds its set in T1, T2 and T3. T0 picks no slot whose set is held
+or has a completion write in the queue. A set with a queued completion is
+skipped because the lookup would find the entry and park on it, while the
+entry retires within the queue bound anyway. The eligibility vectors are
+registered, so the check made for a cycle compares each slot's set with the
+lookup then in T1, the queue entries and the completion offered to the queue
+in that cycle. The pick of the cycle before is not yet known to it. T1
+therefore compares its set with the lookup in T2 and turns itself into a
+bubble when they match.
+
+The consequences are these. A lookup in T1 sees the lookup of its set ahead
+of it in T4 at the nearest. That lookup's allocation and merge entered the
+miss entries at the end of its T3, so the match in T1 finds them without a
+bypass, and allocations of lookups in other sets cannot match the line or
+reserve a way of the set. Its row write is in the array or in the write port
+of the same cycle. The line compare with the lookup in T3, the reservation of
+the way of the lookup in T4, the T4 write bypass into T1 to T3, the
+cancellation of a hit by a tag written in T2 or T3, the quiet replay behind
+an older repair and the same-cycle merge term of the merge limit are all
+removed.
+
+Row writes
+^^^^^^^^^^
+
+The write port of the tag and state arrays is driven from registers. The
+write of a cycle is chosen in the cycle before: the row write of the lookup
+then in T3, or else the head of the completion write queue. A lookup's row
+write therefore reaches the array in its T4, as now, and a completion
+leaves the queue when it is chosen. ``tp_cmp_done_valid`` pulses in the
+cycle in which the write reaches the array.
+
+Only completion writes can reach a row that a lookup in flight has already
+read, because older lookups of the set write no later than the younger one's
+T1. Each cycle of the lookup in which such a write can land is covered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - write lands in the lookup's
+     - covered by
+   * - T1 (address cycle)
+     - the write-first bypass of ``yl2_ram_1r1w``
+   * - T2 (data cycle)
+     - ``yl2_dir``, which merges the write of the cycle into the row it
+       reads out, comparing the registered write set with the registered read
+       set
+   * - T3
+     - the merge of the queue head into the row registered for T3 when its
+       set matches, whether or not the head is chosen for the next cycle
+   * - T4
+     - nothing needed. A completion can land only when the lookup does not
+       write.
+
+The merge into T3 may hold a write that reaches the array a few cycles later.
+That is safe because a completion writes only the way that its entry
+reserves, and the lookup saw that entry at T1. The lookup never hits,
+chooses or ages that way, and the merged content is what the array will
+hold. The check results of every merged way are dropped, as now, so a repair
+of that way is written only when the completion lands after it. A lookup's
+own write covers only the ways it changes, so a completion that lands after
+it is kept.
+
+The write queue bound of 25 cycles is unchanged. T0 still stops four cycles
+ahead of the T4 writes, because the T0 hold flop is loaded from the
+next-state values of the queue count and of the urgent flag.
+
+T0 from registered state
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+T0's choice uses no miss entry, snoop or grant counter state computed in the
+same cycle. Each input is registered a cycle ahead, and the pick it allows
+is made safe as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - registered from
+     - when the pick is no longer allowed
+   * - grant credits
+     - the counter values of the next cycle, less one credit for a pick of
+       the same destination in this cycle
+     - T1 takes the credits. When ``yl2_mshr`` takes the last grant-with-data
+       credit of the destination in that cycle, it keeps its priority and
+       T1 becomes a bubble.
+   * - set held
+     - the set in T1 and the completion write queue
+     - the set check of T1 against T2 (bubble)
+   * - snoop block
+     - ``yl2_snoop`` registers ``sn_block_src`` from the snoop that is at
+       the head in the next cycle and the grant counts after this cycle
+     - nothing. A request picked in the first cycle of a snoop wait issues
+       its grant, which is counted as before, and the wait ends once the
+       grants in flight have left. The grant may leave before or after the
+       snoop. It is for another line, because the snoop's line is held by
+       its entry.
+   * - wake events
+     - the slot phases of the next cycle
+     - nothing. A request woken in a cycle is eligible in the next, as now.
+   * - T0 hold (``dt_hold``, write queue full or urgent, initialization)
+     - the next-state values
+     - nothing, because the hold changes in the same cycle as now. At most
+       five lookups reach ``yl2_data`` after a sub-bank queue has fewer than
+       eight free places, so the threshold of eight stays.
+
+A bubble at T1 returns its slot to the phase it had (queued or woken), with
+its age unchanged, and takes no credit. A service lookup that becomes a bubble
+is offered again. A request that arrives on a lane is given its eligibility
+from its own header in its arrival cycle, so T0 can pick it in the next cycle
+as now.
+
+Miss entries and wake events
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The match in T1 is combinational over the registered entries, as in T2 now,
+and its result is registered into T2 and T3. ``yl2_mshr`` gives the lowest
+free miss entry and ``yl2_mem`` the lowest free writeback entry as registers,
+computed from the state of the next cycle, and T3 uses them with the
+registered free counts. The merge limit and the adoption test read only
+registered entry state, because two lookups of one line are never in T1 to
+T3 together.
+
+The match result is two cycles old at T3 instead of one. The adoption test
+therefore also excludes an entry whose fill beat ``yl2_mem`` offers in that
+cycle, so no fill beat passes the fill stage between the match and the
+adoption. A retirement or a freed writeback entry in the T1, T2 or T3 cycle
+of a lookup is recorded with it, and a lookup that parks at T3 on an event
+of that kind is replayed at once, so no wake event is lost.
+
+Latency and bandwidth
+^^^^^^^^^^^^^^^^^^^^^
+
+The unloaded read hit keeps the 13 cycles of the budget table: request
+buffer 1, cport 1, crossbar 1, input queue 1, T0 to T4 5, data read 1,
+correction 1, crossbar 1 and cport 1. With the request queue per bank in
+the core port (below) it takes 14, the budget.
+
+Random hits of eight cores fall on 4 banks of 512 sets. A bank must sustain
+0.85 lookups per cycle for 108.8 bytes per cycle, half of them hits and half
+L1 evictions. Set spacing costs a lookup only in two cases. A pick whose set
+matches the pick of the cycle before becomes a bubble, which happens for 1 in
+512 random picks, or 0.0017 lookups per cycle at 0.85. T0 idles for a held
+set only when every eligible slot is in the one set held in T1, which is 1 in
+512 with one eligible slot and falls as 512 to the power of the slot count
+with more. T0 therefore takes at least 0.996 lookups per cycle, above the 0.85
+needed, and the grant lane (one beat per cycle) remains the limit, so random
+hit bandwidth stays at or above 108.8 bytes per cycle. Line streams of a core
+or of the I/O port move to a new set with every line of a bank and are not
+spaced. Two requests of one line are looked up three cycles apart rather than
+back to back.
+
+Services
+^^^^^^^^
+
+Flush and scrub lookups obey the spacing too, so the lookups of one set are
+three cycles apart instead of back to back. Alone, a walk or a scrub
+therefore needs up to 52 counted cycles for a set of 16 ways (16 lookups at
+one per three cycles, and 4), and with both running each still gets one
+lookup in four. The flush bound of 68 cycles in the interface specification
+is unchanged. The scrub bound of 36 cycles, and the rate condition of 36
+cycles in every ``SCRUB_INTERVAL``, become 52 with the RTL, and the scrub
+checker with them. Maintenance lookups wait at most 15 cycles, which covers
+the spacing.
+
+Input queue changes
+^^^^^^^^^^^^^^^^^^^
+
+The input queue is being changed at the same time (held wakes for parks on
+miss and writeback entries, prefetches last at T0, a request queue per bank
+in the core port). The two plans agree as follows.
+
+* The held wake of the oldest waiter is computed from registers: the free
+  counts, the holds and a flag registered at T2 that the lookup entering T3
+  may allocate. It does not use the allocation of the cycle, which ends the
+  deep T3 cone. When that lookup does not allocate, the next waiter is woken
+  one cycle later.
+* "More free than held" is registered for T3, which reads no count
+  arithmetic.
+* A holder waits at T0 for its set as well as for its grant credits. The wait
+  ends within three cycles of the last lookup of the set, or once a queued
+  completion of the set is written (at most 25 cycles). A bubble at T1 keeps
+  the hold, which still ends at the holder's next T3.
+* The prefetch level is a fifth priority in the T0 choice over the same
+  registered eligibility vectors, and "nothing else eligible" is judged on
+  those vectors.
+* The request queue per bank adds one cycle ahead of the bank and nothing
+  inside it. The arrival eligibility from the lane header is unchanged.
+
+Ordering
+^^^^^^^^
+
+The interface specification allows two orders that set spacing and the
+registered snoop block produce. Replays keep arrival order only among the
+requests that are eligible in the same cycle, and a grant whose request is
+chosen in the first cycle of a snoop wait can reach the core before or after
+the snoop (Where requests meet). The present pipeline meets both rules.
+
 Miss entries
 ------------
 

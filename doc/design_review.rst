@@ -216,15 +216,24 @@ issues.
        before it) would miss it, and two cores would both be granted E.
      - high
      - Not adopted. In the present pipeline ``yl2_dir`` merges the write of
-       the cycle into the row it reads out, and a plan that registers the
-       write select must state that merge.
-     - ``same_set_back_to_back``, ``back_to_back``
+       the cycle into the row it reads out. The re-staged pipeline of the
+       microarchitecture drives the write port from registers and covers
+       every cycle in which a write can land on a row already read: the
+       write-first bypass of the RAM wrapper in the address cycle, that
+       merge in the data cycle, and the merge of the queue head into T3.
+       Set spacing leaves completion writes as the only writes that can
+       land on a lookup in flight.
+     - ``same_set_back_to_back``, ``back_to_back``, ``yl2_pipe_restage``
+       model run
    * - Re-staging plan: with set spacing, replays keep arrival order only
        among requests eligible in that cycle, and a grant chosen in the first
        cycle of a snoop wait may leave before or after the snoop.
      - low
-     - Not adopted. Both rules must be stated if set spacing returns.
-     - ``grant_snoop``
+     - Both rules are stated in the interface specification (Where requests
+       meet), which the present pipeline also meets. The re-staged pipeline
+       relies on them.
+     - ``grant_snoop``, ``yl2_pipe_restage`` model run (replay order left
+       free among woken requests)
    * - A read of a line whose writeback gets a B error after the line was
        forwarded, or after the B, returns the old memory value with OKAY. The
        specification gives only the error log entry.

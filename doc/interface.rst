@@ -630,8 +630,15 @@ grant table.
      - the sharer is invalidated. Its Upgrade is then served as a ReadUnique
        and is granted E with data.
    * - misses to one line
-     - up to four requests wait in the line's miss entry. They are served in
-       the order of their arrival at the bank once the line is filled.
+     - up to four requests wait in the line's miss entry. Once the line is
+       filled they are served in the order of their arrival at the bank among
+       the requests that the bank can look up in the same cycle. A request
+       whose requester has no free grant buffer place, or whose set is busy
+       with another lookup, can be served after a later one.
+   * - snoop against a grant of another line to the same core
+     - order free. A grant whose request is looked up in the first cycle in
+       which the snoop waits for earlier grants can reach the core before or
+       after the snoop.
    * - requests of one source to different lines
      - order free. A later request may be granted first.
    * - a request and a later eviction of one core

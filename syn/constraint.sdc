@@ -1,6 +1,11 @@
 set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Setup takes the 10% of the period that the layout constraints allow for
+# wire delay, so the synthesis slack is read against the same clock.
+set_clock_uncertainty -setup [expr {$clk_period * 0.10}] [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Every port is assumed to be launched or captured by a register next to
 # the block, with 30% of the period outside at most and 5% at least.
 set io_max [expr {$clk_period * 0.30}]

@@ -244,6 +244,11 @@ Targets and features not yet met:
   entries, the input queue and the data array were split into sub-units with
   the same logic. Timed at the slow corner at 2,353 ps with ideal clocks and
   no placement, the worst negative slack is -1,345 ps (total -23,866,185 ps).
+  That run set no setup uncertainty. `syn/constraint.sdc` now takes 10% of
+  the period for setup, as the layout constraints do, so the next run will
+  report 235 ps less slack on every path. The re-staged lookup pipeline that
+  is to close this is planned under Bank pipeline in the microarchitecture
+  document, and the RTL does not have it yet.
 
   | path group | worst slack (ps) | failing endpoints |
   |---|---|---|
