@@ -9,7 +9,10 @@ flush and scrub progress rules and the budget table of the streaming target. A
 fourth review covered a re-staging of the lookup pipeline for 425 MHz (set
 spacing at T0, victim choice in T2, the row write select and the snoop block
 registered a cycle early). That re-staging failed top-level tests and was not
-adopted, so its rows below record the faults for a later attempt. The
+adopted, so its rows below record the faults for a later attempt. The plan
+of a second re-staging (Re-staged pipeline in the microarchitecture) was
+checked with its own pipeline model, and the cases found while writing it are
+the rows starting "Re-staged pipeline". The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -312,3 +315,31 @@ issues.
      - None yet. The limit is stated, or both choices use the round-robin
        arbiter.
      - ``mshr_retire:limits`` extended to both choices (not written)
+   * - Re-staged pipeline: set spacing keeps the walk and scrub lookups of
+       one set three cycles apart instead of back to back. A scrub alone then
+       needs up to 52 counted cycles for a set of 16 ways, against the 36 of
+       the interface specification.
+     - medium
+     - The scrub bound and its rate condition become 52 with the RTL, and
+       the scrub checker with them. The flush bound of 68 is unchanged,
+       because a walk that shares T0 with the scrub already gets one lookup
+       in four.
+     - ``a_scrub_set_bound``, ``scrub_rate`` (once the RTL moves)
+   * - Re-staged pipeline: the entry match moves to T1, so its adoption flag
+       is two cycles old at T3. A fill beat that reaches the fill stage in
+       between leaves with the old requester, and the adopted read is never
+       granted.
+     - high
+     - The adoption test also excludes an entry whose fill beat
+       ``yl2_mem`` offers in the cycle of the match.
+     - ``pref_stride`` and ``pref_random`` once the RTL moves. No directed
+       test times a fill beat against an adoption, and the pipeline models
+       have no prefetch.
+   * - Re-staged pipeline: a held wake for a miss or writeback entry that
+       counts the allocation of the lookup in T3 in the same cycle puts a
+       pick over all parked slots behind the T3 decision.
+     - medium
+     - The held wake uses registered counts and holds and a flag registered
+       at T2 that the lookup entering T3 may allocate. When it does not, the
+       next waiter is woken a cycle later.
+     - input queue tests of the held wakes (once both plans are built)

@@ -1,14 +1,16 @@
 Protocol models
 ===============
 
-The core protocol and the bank pipeline are written as two Murphi models under
+The core protocol and the bank pipeline are written as Murphi models under
 ``model/`` and checked with rumur by ``make model``. The message model
 (``yl2_msg.m``) covers the five channels between the L1s and one bank. The
 pipeline model (``yl2_pipe.m``) follows one bank cycle by cycle from T0 to T4
-with its miss entries, completion write queue and parking. Each model was
-written from the Yatton-L2 interface specification and the Yatton-L2
-microarchitecture, and every counterexample it found is listed below as a
-message sequence for a directed test.
+with its miss entries, completion write queue and parking, as the RTL has
+them. The re-staged pipeline model (``yl2_pipe_restage.m``) does the same for
+the re-staged pipeline that the microarchitecture plans and the RTL does not
+have yet. Each model was written from the Yatton-L2 interface specification
+and the Yatton-L2 microarchitecture, and every counterexample it found is
+listed below as a message sequence for a directed test.
 
 Message model
 -------------
@@ -189,6 +191,50 @@ The checked properties are:
   some entry, an entry of its set, or the writeback entry is busy);
 * no state without an enabled rule.
 
+Re-staged pipeline model
+------------------------
+
+The re-staged pipeline model has the size, the requests, the entries and the
+environment rules of the pipeline model, and the stages of Re-staged pipeline
+in the microarchitecture. T0 picks from eligibility flags registered in the
+cycle before, which leave out requests of the set of the lookup then in T1 and
+of the sets in the completion write queue. A request that arrives is given its
+flag from the same state. Only the stalls and bypasses of the plan are
+modelled:
+
+* T1 becomes a bubble when its set is the set in T2, or in any cycle through
+  a separate clock rule that stands for a grant credit taken by a miss entry.
+  The request returns to queued or woken;
+* the entry match and the reserved ways are taken in T1 from the entries
+  registered at the start of the cycle, with no compare against older
+  lookups;
+* the row is read in T1 after the write of that cycle (the write-first
+  bypass), and the write of the T2 cycle is merged into it (``yl2_dir``).
+  Lookups in T3 and T4 get no bypass;
+* the head of the completion write queue is merged into the row on its way to
+  T3 when its set matches, whether or not it is chosen;
+* the tag compare and the victim choice are made in T2, and T3 decides from
+  them with the free entry count, the lowest free entry and the writeback
+  entry state registered at the start of the cycle;
+* the write port is loaded in T3 with the lookup's row write, or else the
+  queue head, and the write reaches the array in the next cycle. A completion
+  retires in that cycle;
+* aging leaves out the victim way and the ways reserved by entries;
+* retirements and freed writeback entries are recorded from T1 to T3, and a
+  request that parks on such an event is replayed at once.
+
+The checked properties are those of the pipeline model, the row write check
+applied where the write reaches the array, and three more:
+
+* the row in T3 equals the array in every way that no entry reserves;
+* no lookup writes a way that an entry reserves;
+* no two lookups of one set are in T2 and T3, or in T1 and T3, together.
+
+The merges of completion writes into T2 and T3 change no outcome in the model,
+because a completion writes only a way that its entry reserves and the model
+has no ECC. They matter for the check results and repairs of that way, which
+only the RTL tests can cover.
+
 Size and what is left out
 -------------------------
 
@@ -229,6 +275,13 @@ model set the size.
        free among woken requests and so covers arrival order. Exhaustive
        exploration and the liveness check: at a depth of 30 the run covers
        every counterexample listed below, which are at most 20 steps long.
+   * - ``yl2_pipe_restage``
+     - the size of ``yl2_pipe``, explored to a depth of 30 steps
+     - What ``yl2_pipe`` leaves out. Grant credits are not counted, and a
+       credit taken by a miss entry is a free choice of the clock. The
+       snoop block, the held wakes and prefetches of the input queue plans,
+       and the scrub and flush spacing. ECC, so the merges of completion
+       writes are not observable (see above).
 
 A queue of one place and one merge per entry are used so that the full queue
 stall and the merge limit are reached with two entries.

@@ -10,11 +10,11 @@ if ! command -v rumur >/dev/null 2>&1; then
   apt-get install -y rumur
 fi
 
-# the pipeline model is explored to a depth of 30 steps
-declare -A bound=([yl2_msg]=0 [yl2_pipe]=30)
+# the pipeline models are explored to a depth of 30 steps
+declare -A bound=([yl2_msg]=0 [yl2_pipe]=30 [yl2_pipe_restage]=30)
 
 status=0
-for model in yl2_msg yl2_pipe; do
+for model in ${MODELS:-yl2_msg yl2_pipe yl2_pipe_restage}; do
   rumur --deadlock-detection stuck --bound "${bound[$model]}" \
     --output "$build/$model.c" "$root/model/$model.m"
   cc -std=c11 -O2 -mcx16 -o "$build/$model" "$build/$model.c" -lpthread
