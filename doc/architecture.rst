@@ -527,12 +527,13 @@ Set spacing
 A lookup holds its set in T1, T2 and T3. T0 picks no slot whose set is held
 or has a completion write in the queue. A set with a queued completion is
 skipped because the lookup would find the entry and park on it, while the
-entry retires within the queue bound anyway. The eligibility vectors are
-registered, so the check made for a cycle compares each slot's set with the
-lookup then in T1, the queue entries and the completion offered to the queue
-in that cycle. The pick of the cycle before is not yet known to it. T1
-therefore compares its set with the lookup in T2 and turns itself into a
-bubble when they match.
+entry retires within the queue bound anyway. The eligibility vectors of a
+cycle are computed in the cycle before. They leave out every slot whose set
+is that of the lookup then in T1 (in T3 by the time the new pick reaches T1),
+of a queued completion or of the completion offered to the queue in that
+cycle. The pick made in that cycle is not yet known to them. T1 therefore
+compares its set with the lookup in T2 and turns itself into a bubble when
+they match.
 
 The consequences are these. A lookup in T1 sees the lookup of its set ahead
 of it in T4 at the nearest. That lookup's allocation and merge entered the
@@ -685,8 +686,11 @@ one per three cycles, and 4), and with both running each still gets one
 lookup in four. The flush bound of 68 cycles in the interface specification
 is unchanged. The scrub bound of 36 cycles, and the rate condition of 36
 cycles in every ``SCRUB_INTERVAL``, become 52 with the RTL, and the scrub
-checker with them. Maintenance lookups wait at most 15 cycles, which covers
-the spacing.
+checker with them. A maintenance lookup that has waited 15 cycles still stops
+the input queue. When its set is held, it waits up to 3 cycles for the
+lookups of the set to leave T3 and up to 4 more for queued completions of the
+set, which drain once the T4 writes have stopped. The maintenance bound of the
+interface specification therefore rises from 16 to 24 cycles with the RTL.
 
 Input queue changes
 ^^^^^^^^^^^^^^^^^^^

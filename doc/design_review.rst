@@ -323,8 +323,10 @@ issues.
      - The scrub bound and its rate condition become 52 with the RTL, and
        the scrub checker with them. The flush bound of 68 is unchanged,
        because a walk that shares T0 with the scrub already gets one lookup
-       in four.
-     - ``a_scrub_set_bound``, ``scrub_rate`` (once the RTL moves)
+       in four. A forced maintenance lookup can also find its set held, and
+       its bound of 16 cycles becomes 24.
+     - ``a_scrub_set_bound``, ``scrub_rate``, ``scrub_rate_maint`` (once the
+       RTL moves)
    * - Re-staged pipeline: the entry match moves to T1, so its adoption flag
        is two cycles old at T3. A fill beat that reaches the fill stage in
        between leaves with the old requester, and the adopted read is never
