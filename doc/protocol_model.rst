@@ -238,7 +238,7 @@ only the RTL tests can cover.
 Size and what is left out
 -------------------------
 
-Both models are smaller than the block and smaller than first planned,
+The models are smaller than the block and smaller than first planned,
 because a run must end within five minutes. The constants at the top of each
 model set the size.
 
@@ -328,6 +328,19 @@ The run size is what ``make model`` checks.
      - more than 70,000,000
      - stopped after 1,190 s
      - no error up to the stop
+   * - ``yl2_pipe_restage``, run size
+     - 7,681,455
+     - 161 s on eight threads under a load of about 24
+     - no error to a depth of 30
+   * - ``yl2_pipe_restage``, run size, two threads
+     - 9,429,395 and 13,578,100 in two runs
+     - 200 s and 367 s under load
+     - no error to a depth of 30
+
+The state count of a bounded run differs with the number of threads and
+between runs of the same build, as the rows above show. The re-staged run size was checked with
+``MODELS=yl2_pipe_restage bash model/run.sh build/model``, and the two-thread
+runs with ``rumur --threads 2`` and the same options.
 
 The checks were shown to fail on purpose. With the snoop hold at the cport
 removed, ``yl2_msg`` fails the inclusion invariant within 176 states. With the
@@ -337,6 +350,13 @@ was found by these models before the fix that follows it was put in. With
 each of the three pipeline fixes taken out again, the run size finds the
 counterexample (way reservation in 1,338 states, victim line in 248,403,
 wake events in 54,315).
+
+The re-staged model fails on purpose too. Without the bubble at T1, or with
+the set of the lookup in T1 left out of the eligibility, two ReadShared of one
+line are looked up two stages apart and both allocate an entry (no two
+entries hold one line, within 912 and 2,972 states). With the row of T1 read
+before the write of its cycle, the T3 row misses the write of the lookup
+ahead (within 307,993 states).
 
 Decisions
 ---------
@@ -384,6 +404,18 @@ Pipeline model:
   the lookup in T2 (see the third and fifth counterexamples).
 * A request that parks on any wake event is replayed at once if that event
   happened while it was in T2 or T3 (see the fourth counterexample).
+
+Re-staged pipeline model:
+
+* The eligibility of a request that arrives between two cycles is taken from
+  the state after the earlier one, as the eligibility of the queued requests
+  is.
+* A pick that becomes a bubble at T1 leaves out of the next eligibility only
+  the sets of the lookups that stay in the pipeline.
+* The free entry count, the lowest free entry and the writeback entry state
+  at T3 are those at the start of the cycle, so an entry or writeback entry
+  freed in the cycle of the decision is used from the next cycle, and the
+  wake event of that cycle replays a request that parked for it.
 
 Open points
 -----------
