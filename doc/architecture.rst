@@ -587,9 +587,15 @@ of that way is written only when the completion lands after it. A lookup's
 own write covers only the ways it changes, so a completion that lands after
 it is kept.
 
-The write queue bound of 25 cycles is unchanged. T0 still stops four cycles
-ahead of the T4 writes, because the T0 hold flop is loaded from the
-next-state values of the queue count and of the urgent flag.
+A completion now reaches the array in the cycle after it leaves the queue
+instead of the same cycle. T0 still stops four cycles ahead of the T4 writes,
+because the T0 hold flop is loaded from the next-state values of the queue
+count and of the urgent flag, so the wait in the queue keeps its bound and
+only that cycle is added. A completion is in the array at most 26 cycles after
+it entered the queue (25 now), an unloaded miss writes its completion five
+cycles after the last R beat (four now), and the read ID reuse figure of the
+interface specification rises from 34 to 35 cycles with the RTL, with the
+bound of the mshr checker.
 
 T0 from registered state
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -653,6 +659,44 @@ cycle, so no fill beat passes the fill stage between the match and the
 adoption. A retirement or a freed writeback entry in the T1, T2 or T3 cycle
 of a lookup is recorded with it, and a lookup that parks at T3 on an event
 of that kind is replayed at once, so no wake event is lost.
+
+Signals that change
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - present pipeline
+     - re-staged pipeline
+   * - ``tp_cam_line_t2``, ``tp_cam_set_t2``
+     - line and set in T2
+     - ``tp_cam_line_t1``, ``tp_cam_set_t1``, from the T1 registers
+   * - ``ms_cam_hit_t2``, ``ms_cam_idx_t2``, ``ms_cam_victim_t2``,
+       ``ms_cam_mergeable_t2``, ``ms_cam_adopt_t2``, ``ms_set_ways_t2``
+     - match of the T2 line
+     - the same fields with the suffix ``_t1``, registered into T2 and T3.
+       The merge flag has no term for the merge of the cycle, and the
+       adoption flag excludes an entry with a fill beat offered in the cycle.
+   * - ``ms_alloc_idx``
+     - lowest free entry of the cycle
+     - register, the lowest free entry after the allocation and retirements
+       of the cycle before (32 still selected for maintenance)
+   * - ``mm_wb_avail``, ``mm_wb_free_idx``
+     - from the valid flags of the cycle
+     - registers, from the valid flags after the reservation and frees of the
+       cycle before
+   * - ``sn_block_src``
+     - from the grant counts after the cycle
+     - register, from the snoop at the head in the next cycle and the grant
+       counts after this cycle
+   * - ``tp_dir_wen`` and the write address, masks and data
+     - T4 row write or the queue head, selected in the cycle
+     - write port registers, loaded in the cycle before
+   * - ``tp_cmp_done_valid``, ``tp_cmp_done_idx``
+     - pulse when the head leaves the queue, which is the cycle of its write
+     - pulse in the cycle in which the write reaches the array, one after it
+       leaves the queue
 
 Latency and bandwidth
 ^^^^^^^^^^^^^^^^^^^^^
