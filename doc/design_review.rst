@@ -345,3 +345,13 @@ issues.
        at T2 that the lookup entering T3 may allocate. When it does not, the
        next waiter is woken a cycle later.
      - input queue tests of the held wakes (once both plans are built)
+   * - Re-staged pipeline: with the write port driven from registers, a
+       completion reaches the array one cycle after it leaves the queue, so
+       the queue bound of 25 cycles and the read ID reuse figure of 34
+       cycles in the interface specification no longer hold.
+     - medium
+     - The plan states the new figures, 26 and 35 cycles, for the RTL and
+       the mshr checker. The wait in the queue keeps its bound, because T0
+       stops as early as now.
+     - the queue bound assertion of the mshr checker in every run (once the
+       RTL moves)
