@@ -221,19 +221,23 @@ modelled:
   retires in that cycle;
 * aging leaves out the victim way and the ways reserved by entries;
 * retirements and freed writeback entries are recorded from T1 to T3, and a
-  request that parks on such an event is replayed at once.
+  request that parks on such an event is replayed at once;
+* one correctable error can enter any way of the array at any time. A lookup
+  whose row in T3 holds it repairs every such way at T4 and is looked up
+  again. A written or merged way carries no error.
 
 The checked properties are those of the pipeline model, the row write check
 applied where the write reaches the array, and three more:
 
 * the row in T3 equals the array in every way that no entry reserves;
-* no lookup writes a way that an entry reserves;
+* no lookup writes a way that an entry reserves for a hit, and a repair
+  writes back the content that the array holds;
 * no two lookups of one set are in T2 and T3, or in T1 and T3, together.
 
-The merges of completion writes into T2 and T3 change no outcome in the model,
-because a completion writes only a way that its entry reserves and the model
-has no ECC. They matter for the check results and repairs of that way, which
-only the RTL tests can cover.
+Without the error the merges of completion writes into T2 and T3 would change
+no outcome, because a completion writes only a way that its entry reserves.
+With it, a lookup that read the way before its completion landed would repair
+the old word over the completion unless the merge dropped the error.
 
 Size and what is left out
 -------------------------
@@ -280,8 +284,9 @@ model set the size.
      - What ``yl2_pipe`` leaves out. Grant credits are not counted, and a
        credit taken by a miss entry is a free choice of the clock. The
        snoop block, the held wakes and prefetches of the input queue plans,
-       and the scrub and flush spacing. ECC, so the merges of completion
-       writes are not observable (see above).
+       and the scrub and flush spacing. ECC beyond one correctable error:
+       uncorrectable errors, a second error in one way and the replay that
+       continues with a corrected row.
 
 A queue of one place and one merge per entry are used so that the full queue
 stall and the merge limit are reached with two entries.
@@ -356,7 +361,11 @@ the set of the lookup in T1 left out of the eligibility, two ReadShared of one
 line are looked up two stages apart and both allocate an entry (no two
 entries hold one line, within 912 and 2,972 states). With the row of T1 read
 before the write of its cycle, the T3 row misses the write of the lookup
-ahead (within 307,993 states).
+ahead (within 307,993 states). Without the merge of the queue head into T3,
+or without the merge of the write of the cycle into T2, a repair writes an old
+word over a completion (within 57,309 and 109,253 states). These five runs
+were made with ``rumur --threads 1`` at the run size, the error rule present
+in the last two only.
 
 Decisions
 ---------

@@ -10,6 +10,7 @@ const
   VERSION_COUNT: 2;
   RRPV_INSERT: 1;
   RRPV_MAX: 1;
+  ERROR_COUNT: 1;
 
 type
   Requester: scalarset(REQUESTER_COUNT);
@@ -23,13 +24,14 @@ type
   EntryCount: 0..ENTRY_COUNT;
   Version: 0..VERSION_COUNT-1;
   Rrpv: 0..RRPV_MAX;
+  ErrorCount: 0..ERROR_COUNT;
 
   Opcode: enum {READ_SHARED, READ_UNIQUE, READ_UNCACHED};
   Status: enum {IDLE, QUEUED, IN_PIPE, PARKED, READY};
   WakeEvent: enum {WAKE_ENTRY, WAKE_ANY, WAKE_SET, WAKE_WB};
   EntryKind: enum {ALLOCATING, NONALLOCATING, TRANSACTION};
   EntryPhase: enum {WAITING, DONE, QUEUED_WRITE};
-  Action: enum {ACT_NONE, ACT_HIT, ACT_AGE};
+  Action: enum {ACT_NONE, ACT_HIT, ACT_AGE, ACT_REPAIR};
   PortUse: enum {PORT_IDLE, PORT_LOOKUP, PORT_COMPLETION};
 
   WayState: record
@@ -38,6 +40,7 @@ type
     dirty: boolean;
     version: Version;
     rrpv: Rrpv;
+    corrupt: boolean;
   end;
 
   Row: array[WayIndex] of WayState;
@@ -107,6 +110,7 @@ var
   wb_done: boolean;
   request: array[Requester] of Request;
   eligible: array[Requester] of boolean;
+  errors_left: ErrorCount;
 
 -- helpers
 
@@ -132,6 +136,18 @@ end;
 function reserves_way(e: Entry; s: SetIndex; w: WayIndex): boolean;
 begin
   return e.valid & e.kind != NONALLOCATING & set_of(e.line) = s & e.way = w;
+end;
+
+-- the content of a way, without a correctable error in its check bits
+function same_content(a: WayState; b: WayState): boolean;
+begin
+  if a.valid != b.valid | a.dirty != b.dirty | a.version != b.version | a.rrpv != b.rrpv then
+    return false;
+  endif;
+  if a.valid then
+    return a.line = b.line;
+  endif;
+  return true;
 end;
 
 procedure clear_lookup(var x: Lookup);
@@ -269,7 +285,7 @@ begin
     return false;
   endif;
   switch x.action
-  case ACT_HIT:
+  case ACT_HIT, ACT_REPAIR:
     return true;
   case ACT_AGE:
     return exists w: WayIndex do ages_way(x, w) endexists;
@@ -374,9 +390,16 @@ begin
   -- the row in T3 holds every write that reached the array, except in ways held by entries
   for w: WayIndex do
     if !x.reserved[w] then
-      assert x.row[w] = array_rows[s][w] "T3 row misses a write";
+      assert same_content(x.row[w], array_rows[s][w]) "T3 row misses a write";
     endif;
   endfor;
+
+  -- a correctable error in the row: repair at T4 and look up again
+  if exists w: WayIndex do x.row[w].corrupt endexists then
+    x.action := ACT_REPAIR;
+    make_ready(r);
+    return;
+  endif;
 
   -- line held by an entry
   if x.cam_hit then
@@ -473,8 +496,9 @@ begin
   switch x.action
   case ACT_HIT:
     assert !x.reserved[x.way] "lookup writes a way held by an entry";
-    assert x.row[x.way] = array_rows[s][x.way] "T4 write based on a stale way";
+    assert same_content(x.row[x.way], array_rows[s][x.way]) "T4 write based on a stale way";
     new_state := x.row[x.way];
+    new_state.corrupt := false;
     new_state.version := (new_state.version + 1) % VERSION_COUNT;
     new_state.rrpv := 0;
     write_way(s, x.way, new_state);
@@ -482,10 +506,20 @@ begin
     distance := RRPV_MAX - oldest_unreserved(x);
     for w: WayIndex do
       if ages_way(x, w) then
-        assert x.row[w] = array_rows[s][w] "T4 aging write restores an old state";
+        assert same_content(x.row[w], array_rows[s][w]) "T4 aging write restores an old state";
         new_state := x.row[w];
+        new_state.corrupt := false;
         new_state.rrpv := (new_state.rrpv + distance > RRPV_MAX)
                           ? RRPV_MAX : new_state.rrpv + distance;
+        write_way(s, w, new_state);
+      endif;
+    endfor;
+  case ACT_REPAIR:
+    for w: WayIndex do
+      if x.row[w].corrupt then
+        assert same_content(x.row[w], array_rows[s][w]) "repair restores an old state";
+        new_state := x.row[w];
+        new_state.corrupt := false;
         write_way(s, w, new_state);
       endif;
     endfor;
@@ -699,6 +733,7 @@ begin
       queue[queue_count].way := entries[e].way;
       queue[queue_count].state.valid := true;
       queue[queue_count].state.line := entries[e].line;
+      queue[queue_count].state.corrupt := false;
       if entries[e].kind = ALLOCATING then
         queue[queue_count].state.dirty := false;
         queue[queue_count].state.version := 0;
@@ -707,6 +742,7 @@ begin
         queue[queue_count].state := array_rows[s][entries[e].way];
         queue[queue_count].state.dirty := true;
         queue[queue_count].state.version := (entries[e].base_version + 1) % VERSION_COUNT;
+        queue[queue_count].state.corrupt := false;
       endif;
       queue_count := queue_count + 1;
       entries[e].phase := QUEUED_WRITE;
@@ -859,6 +895,16 @@ ruleset e: EntryIndex do
   endrule;
 endruleset;
 
+ruleset s: SetIndex; w: WayIndex do
+  rule "a way takes a correctable error"
+    errors_left > 0 & !array_rows[s][w].corrupt
+  ==>
+  begin
+    array_rows[s][w].corrupt := true;
+    errors_left := errors_left - 1;
+  endrule;
+endruleset;
+
 rule "writeback entry drains"
   wb_busy & !wb_done
   & !exists e: EntryIndex do entries[e].valid & entries[e].writeback
@@ -877,6 +923,7 @@ begin
       array_rows[s][w].dirty := false;
       array_rows[s][w].version := 0;
       array_rows[s][w].rrpv := RRPV_MAX;
+      array_rows[s][w].corrupt := false;
     endfor;
   endfor;
   clear_lookup(t1);
@@ -893,6 +940,7 @@ begin
   undefine port_completion;
   wb_busy := false;
   wb_done := false;
+  errors_left := ERROR_COUNT;
   for r: Requester do
     undefine request[r];
     request[r].status := IDLE;
