@@ -334,18 +334,29 @@ The run size is what ``make model`` checks.
      - stopped after 1,190 s
      - no error up to the stop
    * - ``yl2_pipe_restage``, run size
-     - 7,681,455
-     - 161 s on eight threads under a load of about 24
+     - 38,059,197
+     - 910 s under a load of about 24, 801 CPU seconds on eight threads
      - no error to a depth of 30
-   * - ``yl2_pipe_restage``, run size, two threads
-     - 9,429,395 and 13,578,100 in two runs
-     - 200 s and 367 s under load
+   * - ``yl2_pipe_restage``, run size without the error rule
+     - 7,681,455 to 13,578,100 in three runs
+     - 161 s to 367 s under load
      - no error to a depth of 30
+   * - ``yl2_pipe``, run size, again beside the re-staged model
+     - 29,823,943
+     - 795 s under the same load
+     - no error to a depth of 30
+   * - ``yl2_msg``, run size, again beside the re-staged model
+     - 1,322,305
+     - 472 s under the same load
+     - no error
 
-The state count of a bounded run differs with the number of threads and
-between runs of the same build, as the rows above show. The re-staged run size was checked with
-``MODELS=yl2_pipe_restage bash model/run.sh build/model``, and the two-thread
-runs with ``rumur --threads 2`` and the same options.
+The re-staged run took 801 CPU seconds, about as much as the pipeline model of
+the present stages, which ran in 81 s on an idle machine, so it is kept at the
+same depth. The state count of a bounded run differs with the number of
+threads and between runs of the same build, as the runs without the error rule
+show. The last three rows were run with ``make model`` split by ``MODELS``
+(``MODELS=yl2_pipe_restage bash model/run.sh build/model``), and the other runs
+without the error rule with ``rumur --threads 2`` and the same options.
 
 The checks were shown to fail on purpose. With the snoop hold at the cport
 removed, ``yl2_msg`` fails the inclusion invariant within 176 states. With the

@@ -114,7 +114,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete, in 129 s with eight at once in `.ci/run` (677 CPU-seconds), the retirement bound (`mshr_retire`) included (`doc/verification.rst`) | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 41 minutes 23 seconds while layouts held most of the memory (lint 52 s, coverage 1,513 s, formal 129 s, mutants 787 s with elab beside it), 12,357 CPU-seconds in all; 28 minutes 45 seconds and 10,297 CPU-seconds in the landing before | `.ci/run` |
-| Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 161 s (7,681,455 states) under a load of about 24 | `make model` |
+| Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, see below) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 
