@@ -355,8 +355,9 @@ the present stages, which ran in 81 s on an idle machine, so it is kept at the
 same depth. The state count of a bounded run differs with the number of
 threads and between runs of the same build, as the runs without the error rule
 show. The last three rows were run with ``make model`` split by ``MODELS``
-(``MODELS=yl2_pipe_restage bash model/run.sh build/model``), and the other runs
-without the error rule with ``rumur --threads 2`` and the same options.
+(``MODELS=yl2_pipe_restage bash model/run.sh build/model``). Of the runs
+without the error rule, the smallest was made the same way and the other two
+with ``rumur --threads 2`` and the same options.
 
 The checks were shown to fail on purpose. With the snoop hold at the cport
 removed, ``yl2_msg`` fails the inclusion invariant within 176 states. With the
