@@ -631,10 +631,12 @@ is made safe as follows.
      - the slot phases of the next cycle
      - nothing. A request woken in a cycle is eligible in the next, as now.
    * - T0 hold (``dt_hold``, write queue full or urgent, initialization)
-     - the next-state values
-     - nothing, because the hold changes in the same cycle as now. At most
-       five lookups reach ``yl2_data`` after a sub-bank queue has fewer than
-       eight free places, so the threshold of eight stays.
+     - the next-state values of the write queue count and urgent flag, and
+       ``dt_hold`` of the cycle
+     - nothing. T0 stops for the write queue in the same cycle as now.
+       ``dt_hold`` takes effect a cycle later, so up to five lookups (four
+       now) reach ``yl2_data`` after a sub-bank queue has fewer than eight
+       free places, which the eight places still cover.
 
 A bubble at T1 returns its slot to the phase it had (queued or woken), with
 its age unchanged, and takes no credit. A service lookup that becomes a bubble
