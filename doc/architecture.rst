@@ -650,7 +650,7 @@ Miss entries and wake events
 The match in T1 is combinational over the registered entries, as in T2 now,
 and its result is registered into T2 and T3. ``yl2_mshr`` gives the lowest
 free miss entry and ``yl2_mem`` the lowest free writeback entry as registers,
-computed from the state of the next cycle, and T3 uses them with the
+computed a cycle ahead, and T3 uses them with the
 registered free counts. The merge limit and the adoption test read only
 registered entry state, because two lookups of one line are never in T1 to
 T3 together.
@@ -714,8 +714,7 @@ L1 evictions. Set spacing costs a lookup only in two cases. A pick whose set
 matches the pick of the cycle before becomes a bubble, which happens for 1 in
 512 random picks, or 0.0017 lookups per cycle at 0.85. T0 idles for a held
 set only when every eligible slot is in the one set held in T1, which is 1 in
-512 with one eligible slot and falls as 512 to the power of the slot count
-with more. T0 therefore takes at least 0.996 lookups per cycle, above the 0.85
+512 with one eligible slot and (1/512)^k with k slots in random sets. T0 therefore takes at least 0.996 lookups per cycle, above the 0.85
 needed, and the grant lane (one beat per cycle) remains the limit, so random
 hit bandwidth stays at or above 108.8 bytes per cycle. Line streams of a core
 or of the I/O port move to a new set with every line of a bank and are not
@@ -754,7 +753,7 @@ in the core port). The two plans agree as follows.
   arithmetic.
 * A holder waits at T0 for its set as well as for its grant credits. The wait
   ends within three cycles of the last lookup of the set, or once a queued
-  completion of the set is written (at most 25 cycles). A bubble at T1 keeps
+  completion of the set is written (at most 26 cycles). A bubble at T1 keeps
   the hold, which still ends at the holder's next T3.
 * The prefetch level is a fifth priority in the T0 choice over the same
   registered eligibility vectors, and "nothing else eligible" is judged on
