@@ -524,14 +524,18 @@ miss entry is a register.
 Set spacing
 ^^^^^^^^^^^
 
-A lookup holds its set in T1, T2 and T3. T0 picks no slot whose set is held
-or has a completion write in the queue. A set with a queued completion is
-skipped because the lookup would find the entry and park on it, while the
-entry retires within the queue bound anyway. The eligibility vectors of a
+A lookup holds its set in T1, T2 and T3. T0 picks no slot whose set is held.
+A request without a hold is also not picked while a completion of its set is
+in the write queue, because the lookup would find the entry and park on it,
+while the entry retires within the queue bound anyway. Service lookups and
+requests that hold a resource skip only the held sets, because completions of
+one set can follow each other for as long as its misses keep filling. The
+merges below cover a completion that lands during their lookup, as they do
+for a completion that enters the queue after the lookup was picked. The eligibility vectors of a
 cycle are computed in the cycle before. They leave out every slot whose set
-is that of the lookup then in T1 (in T3 by the time the new pick reaches T1),
-of a queued completion or of the completion offered to the queue in that
-cycle. The pick made in that cycle is not yet known to them. T1 therefore
+is that of the lookup then in T1 (in T3 by the time the new pick reaches T1)
+and, for requests without a hold, of a queued completion or of the completion
+offered to the queue in that cycle. The pick made in that cycle is not yet known to them. T1 therefore
 compares its set with the lookup in T2 and turns itself into a bubble when
 they match.
 
@@ -727,33 +731,39 @@ Services
 Flush and scrub lookups obey the spacing too, so the lookups of one set are
 three cycles apart instead of back to back. Alone, a walk or a scrub
 therefore needs up to 52 counted cycles for a set of 16 ways (16 lookups at
-one per three cycles, and 4), and with both running each still gets one
-lookup in four. The flush bound of 68 cycles in the interface specification
-is unchanged. The scrub bound of 36 cycles, and the rate condition of 36
-cycles in every ``SCRUB_INTERVAL``, become 52 with the RTL, and the scrub
-checker with them. A maintenance lookup that has waited 15 cycles still stops
-the input queue. When its set is held, it waits up to 3 cycles for the
-lookups of the set to leave T3 and up to 4 more for queued completions of the
-set, which drain once the T4 writes have stopped. The maintenance bound of the
-interface specification therefore rises from 16 to 24 cycles with the RTL.
+one per three cycles, and 4). With both running on different sets each still
+gets one lookup in four, and the flush bound of 68 cycles holds. When the
+walk and the scrub are on the same set, they share its one lookup in three
+cycles, so each gets one in six and needs up to 100 counted cycles (16 lookups
+at one per six cycles, and 4). With the RTL the interface specification must
+state these bounds, with the checkers: 52 for a scrub (36 now) and for its
+rate condition, 68 for the walk and for a scrub during a flush-all except on
+the set that the walk is on, and 100 there.
+
+A maintenance lookup that has waited 15 cycles still stops the input queue.
+It does not wait for queued completions of its set, so when its set is held
+it waits at most 3 cycles for the lookup of the set to leave T3. The
+maintenance bound of the interface specification rises from 16 to 19 cycles
+with the RTL.
 
 Input queue changes
 ^^^^^^^^^^^^^^^^^^^
 
 The input queue is being changed at the same time (held wakes for parks on
 miss and writeback entries, prefetches last at T0, a request queue per bank
-in the core port). The two plans agree as follows.
+in the core port). The held-wake rule of that change stands as written for
+the Bank pipeline. Its wake test reads registers only (the counts, the holds
+and the slot phases), so the re-staged pipeline needs no flag of its own and
+no decode of the victim choice for it. The re-staged pipeline adds the
+following.
 
-* The held wake of the oldest waiter is computed from registers: the free
-  counts, the holds and a flag registered at T2 that the lookup entering T3
-  may allocate. It does not use the allocation of the cycle, which ends the
-  deep T3 cone. When that lookup does not allocate, the next waiter is woken
-  one cycle later.
-* "More free than held" is registered for T3, which reads no count
-  arithmetic.
-* A holder waits at T0 for its set as well as for its grant credits. The wait
-  ends within three cycles of the last lookup of the set, or once a queued
-  completion of the set is written (at most 26 cycles). A bubble at T1 keeps
+* The comparison of the free count with the holds and waiters, which decides
+  whether a request without a hold finds a resource free at T3, is computed a
+  cycle ahead and reaches T3 as a register.
+* A holder waits at T0 for its set as well as for its grant credits. It skips
+  only the held sets, never a queued completion, so the wait ends within three
+  cycles, once the lookup of the set ahead of it has left T3. That lookup is
+  already in the pipeline, so no cycle of waits can form. A bubble at T1 keeps
   the hold, which still ends at the holder's next T3.
 * The prefetch level is a fifth priority in the T0 choice over the same
   registered eligibility vectors, and "nothing else eligible" is judged on
@@ -761,14 +771,19 @@ in the core port). The two plans agree as follows.
 * The request queue per bank adds one cycle ahead of the bank and nothing
   inside it. The arrival eligibility from the lane header is unchanged.
 
+If that change is not adopted, the wake rule of the re-staged pipeline is
+open.
+
 Ordering
 ^^^^^^^^
 
-The interface specification allows two orders that set spacing and the
-registered snoop block produce. Replays keep arrival order only among the
-requests that are eligible in the same cycle, and a grant whose request is
-chosen in the first cycle of a snoop wait can reach the core before or after
-the snoop (Where requests meet). The present pipeline meets both rules.
+The interface specification allows two orders that the one-cycle-old view at
+T0 produces. The requests that wait in one miss entry are served in any
+order, each from the state that the one before left, because a waiter whose
+requester has no free grant buffer place is passed by a later one. A grant
+whose request is chosen in the first cycle of a snoop wait can reach the core
+before or after the snoop (Where requests meet). The present pipeline meets
+both rules.
 
 Miss entries
 ------------

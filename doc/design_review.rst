@@ -355,3 +355,63 @@ issues.
        stops as early as now.
      - the queue bound assertion of the mshr checker in every run (once the
        RTL moves)
+   * - Re-staged pipeline review: when the flush walk and a scrub are on the
+       same set, they share its one lookup in three cycles. Each gets one in
+       six, and a set of 16 ways takes the walk about 94 counted cycles and
+       the scrub about 97, above the 68 and 52 of the plan.
+     - medium
+     - The plan states 100 counted cycles for the walk and the scrub while
+       both are on one set, 68 for a scrub during a flush-all on any other
+       set, and 52 for a scrub alone. The interface specification and the
+       checkers take these figures with the RTL.
+     - ``a_flush_set_bound``, ``a_scrub_set_bound``, ``flush_hot_set``,
+       ``scrub_rate_traffic`` (once the RTL moves)
+   * - Re-staged pipeline review: completions of one set offered every two
+       cycles (16 misses of one set whose fills come back bunched) keep the
+       set out of the eligibility for about 32 cycles, so a forced
+       maintenance lookup waits about 47 cycles against the 24 of the plan,
+       with the input queue stopped.
+     - medium
+     - Service lookups and requests that hold a resource skip only the sets
+       held in T1 to T3, never a queued completion. The merges into T2 and
+       T3 cover a completion that lands during their lookup. The maintenance
+       bound becomes 19 cycles with the RTL.
+     - ``yl2_pipe_restage`` with the queued-completion exclusion removed for
+       every request (see the model document), ``scrub_rate_maint`` (once
+       the RTL moves)
+   * - Re-staged pipeline review: the flag registered at T2 that the lookup
+       entering T3 may allocate, on which the plan based the held wake,
+       needs for writeback entries the dirty and owner bits of the chosen
+       victim, a decode of the victim choice in T2.
+     - medium
+     - The flag is dropped. The held-wake rule of the input queue change
+       reads registers only (counts, holds and slot phases) and needs no
+       view of the lookup in T3.
+     - input queue tests of the held wakes (once both changes are built)
+   * - Re-staged pipeline review: the held-wake rule agreed in the plan
+       differed from the one written for the input queue change, and a
+       holder waiting for a queued completion of its set kept an entry
+       unused for up to 25 cycles.
+     - medium
+     - The plan states that the held-wake rule of the input queue change
+       stands and lists only what the re-staged pipeline adds: the
+       comparison for T3 as a register, a wait of at most three cycles for
+       the holder's set, and the hold kept over a T1 bubble. It is open if
+       that change is not adopted.
+     - input queue tests of the held wakes (once both changes are built)
+   * - Re-staged pipeline review: the new order rule for the waiters of one
+       miss entry depended on whether a requester had a free grant buffer
+       place, which no port shows, so the reference model could not check
+       it.
+     - medium
+     - The interface specification states that the waiters of one entry are
+       served in any order, each from the state the one before left, which
+       a checker can follow from the grants. The present pipeline meets it.
+     - ``random``, ``io_random`` with the reference model, which orders
+       writes by their grants (not rerun for this change)
+   * - Re-staged pipeline review: the holder's wait for its set quoted the old
+       completion bound of 25 cycles and was not bounded by one completion.
+     - low
+     - Holders no longer wait for queued completions, so the wait is at most
+       three cycles.
+     - the case of the row above on queued completions

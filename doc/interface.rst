@@ -631,10 +631,8 @@ grant table.
        and is granted E with data.
    * - misses to one line
      - up to four requests wait in the line's miss entry. Once the line is
-       filled they are served in the order of their arrival at the bank among
-       the requests that the bank can look up in the same cycle. A request
-       whose requester has no free grant buffer place, or whose set is busy
-       with another lookup, can be served after a later one.
+       filled they are served one at a time in any order, each from the
+       state that the one before left.
    * - snoop against a grant of another line to the same core
      - order free. A grant whose request is looked up in the first cycle in
        which the snoop waits for earlier grants can reach the core before or
