@@ -12,7 +12,8 @@ registered a cycle early). That re-staging failed top-level tests and was not
 adopted, so its rows below record the faults for a later attempt. The plan
 of a second re-staging (Re-staged pipeline in the microarchitecture) was
 checked with its own pipeline model, and the cases found while writing it are
-the rows starting "Re-staged pipeline". The
+the rows starting "Re-staged pipeline". A fifth review covered that plan, and
+its rows start "Re-staged pipeline review". The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -323,8 +324,9 @@ issues.
      - The scrub bound and its rate condition become 52 with the RTL, and
        the scrub checker with them. The flush bound of 68 is unchanged,
        because a walk that shares T0 with the scrub already gets one lookup
-       in four. A forced maintenance lookup can also find its set held, and
-       its bound of 16 cycles becomes 24.
+       in four on another set (the review rows give the shared set). A
+       forced maintenance lookup can also find its set held, and its bound
+       of 16 cycles becomes 19.
      - ``a_scrub_set_bound``, ``scrub_rate``, ``scrub_rate_maint`` (once the
        RTL moves)
    * - Re-staged pipeline: the entry match moves to T1, so its adoption flag
