@@ -341,6 +341,11 @@ The run size is what ``make model`` checks.
      - 7,681,455 to 13,578,100 in three runs
      - 161 s to 367 s under load
      - no error to a depth of 30
+   * - ``yl2_pipe_restage``, run size, no request held back by a queued
+       completion
+     - 54,305,149
+     - 695 s under load on two threads
+     - no error to a depth of 30
    * - ``yl2_pipe``, run size, again beside the re-staged model
      - 29,823,943
      - 795 s under the same load
@@ -350,7 +355,12 @@ The run size is what ``make model`` checks.
      - 472 s under the same load
      - no error
 
-The re-staged run took 801 CPU seconds, about as much as the pipeline model of
+The run without the queued-completion exclusion stands for the service lookups
+and the requests that hold a resource, which skip only the sets held in T1 to
+T3. Since it lets every request be picked in more states, it also covers
+runs in which only some requests skip that exclusion. It was made with
+``rumur --threads 2`` on a copy of the model whose eligibility ignores the
+queue. The re-staged run took 801 CPU seconds, about as much as the pipeline model of
 the present stages, which ran in 81 s on an idle machine, so it is kept at the
 same depth. The state count of a bounded run differs with the number of
 threads and between runs of the same build, as the runs without the error rule
