@@ -357,10 +357,10 @@ The run size is what ``make model`` checks.
 
 The run without the queued-completion exclusion stands for the service lookups
 and the requests that hold a resource, which skip only the sets held in T1 to
-T3. Since it lets every request be picked in more states, it also covers
-runs in which only some requests skip that exclusion. It was made with
-``rumur --threads 2`` on a copy of the model whose eligibility ignores the
-queue. The re-staged run took 801 CPU seconds, about as much as the pipeline model of
+T3. It covers the case in which every request skips that exclusion, not a mix
+of requests that do and requests that do not, and neither services nor holds
+are modelled. It was made with ``rumur --threads 2`` on a copy of the model
+whose eligibility ignores the queue. The re-staged run took 801 CPU seconds, about as much as the pipeline model of
 the present stages, which ran in 81 s on an idle machine, so it is kept at the
 same depth. The state count of a bounded run differs with the number of
 threads and between runs of the same build, as the runs without the error rule
