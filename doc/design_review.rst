@@ -9,7 +9,11 @@ flush and scrub progress rules and the budget table of the streaming target. A
 fourth review covered a re-staging of the lookup pipeline for 425 MHz (set
 spacing at T0, victim choice in T2, the row write select and the snoop block
 registered a cycle early). That re-staging failed top-level tests and was not
-adopted, so its rows below record the faults for a later attempt. The
+adopted, so its rows below record the faults for a later attempt. The plan
+of a second re-staging (Re-staged pipeline in the microarchitecture) was
+checked with its own pipeline model, and the cases found while writing it are
+the rows starting "Re-staged pipeline". A fifth review covered that plan, and
+its rows start "Re-staged pipeline review". The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -216,15 +220,24 @@ issues.
        before it) would miss it, and two cores would both be granted E.
      - high
      - Not adopted. In the present pipeline ``yl2_dir`` merges the write of
-       the cycle into the row it reads out, and a plan that registers the
-       write select must state that merge.
-     - ``same_set_back_to_back``, ``back_to_back``
+       the cycle into the row it reads out. The re-staged pipeline of the
+       microarchitecture drives the write port from registers and covers
+       every cycle in which a write can land on a row already read: the
+       write-first bypass of the RAM wrapper in the address cycle, that
+       merge in the data cycle, and the merge of the queue head into T3.
+       Set spacing leaves completion writes as the only writes that can
+       land on a lookup in flight.
+     - ``same_set_back_to_back``, ``back_to_back``, ``yl2_pipe_restage``
+       model run
    * - Re-staging plan: with set spacing, replays keep arrival order only
        among requests eligible in that cycle, and a grant chosen in the first
        cycle of a snoop wait may leave before or after the snoop.
      - low
-     - Not adopted. Both rules must be stated if set spacing returns.
-     - ``grant_snoop``
+     - Both rules are stated in the interface specification (Where requests
+       meet), which the present pipeline also meets. The re-staged pipeline
+       relies on them.
+     - ``grant_snoop``, ``yl2_pipe_restage`` model run (replay order left
+       free among woken requests)
    * - A read of a line whose writeback gets a B error after the line was
        forwarded, or after the B, returns the old memory value with OKAY. The
        specification gives only the error log entry.
@@ -335,3 +348,104 @@ issues.
      - none (``gnt_credit_steal`` on the verification branch shows hits of
        core 0 waiting over 2,000 cycles beside other cores' misses, cause
        not traced)
+   * - Re-staged pipeline: set spacing keeps the walk and scrub lookups of
+       one set three cycles apart instead of back to back. A scrub alone then
+       needs up to 52 counted cycles for a set of 16 ways, against the 36 of
+       the interface specification.
+     - medium
+     - The scrub bound and its rate condition become 52 with the RTL, and
+       the scrub checker with them. The flush bound of 68 is unchanged,
+       because a walk that shares T0 with the scrub already gets one lookup
+       in four on another set (the review rows give the shared set). A
+       forced maintenance lookup can also find its set held, and its bound
+       of 16 cycles becomes 19.
+     - ``a_scrub_set_bound``, ``scrub_rate``, ``scrub_rate_maint`` (once the
+       RTL moves)
+   * - Re-staged pipeline: the entry match moves to T1, so its adoption flag
+       is two cycles old at T3. A fill beat that reaches the fill stage in
+       between leaves with the old requester, and the adopted read is never
+       granted.
+     - high
+     - The adoption test also excludes an entry whose fill beat
+       ``yl2_mem`` offers in the cycle of the match.
+     - ``pref_stride`` and ``pref_random`` once the RTL moves. No directed
+       test times a fill beat against an adoption, and the pipeline models
+       have no prefetch.
+   * - Re-staged pipeline: a held wake for a miss or writeback entry that
+       counts the allocation of the lookup in T3 in the same cycle puts a
+       pick over all parked slots behind the T3 decision.
+     - medium
+     - The held wake uses registered counts and holds and a flag registered
+       at T2 that the lookup entering T3 may allocate. When it does not, the
+       next waiter is woken a cycle later.
+     - input queue tests of the held wakes (once both plans are built)
+   * - Re-staged pipeline: with the write port driven from registers, a
+       completion reaches the array one cycle after it leaves the queue, so
+       the queue bound of 25 cycles and the read ID reuse figure of 34
+       cycles in the interface specification no longer hold.
+     - medium
+     - The plan states the new figures, 26 and 35 cycles, for the RTL and
+       the mshr checker. The wait in the queue keeps its bound, because T0
+       stops as early as now.
+     - the queue bound assertion of the mshr checker in every run (once the
+       RTL moves)
+   * - Re-staged pipeline review: when the flush walk and a scrub are on the
+       same set, they share its one lookup in three cycles. Each gets one in
+       six, and a set of 16 ways takes the walk about 94 counted cycles and
+       the scrub about 97, above the 68 and 52 of the plan.
+     - medium
+     - The plan states 100 counted cycles for the walk and the scrub while
+       both are on one set, 68 for a scrub during a flush-all on any other
+       set, and 52 for a scrub alone. The interface specification and the
+       checkers take these figures with the RTL.
+     - ``a_flush_set_bound``, ``a_scrub_set_bound``, ``flush_hot_set``,
+       ``scrub_rate_traffic`` (once the RTL moves)
+   * - Re-staged pipeline review: completions of one set offered every two
+       cycles (16 misses of one set whose fills come back bunched) keep the
+       set out of the eligibility for about 32 cycles, so a forced
+       maintenance lookup waits about 47 cycles against the 24 of the plan,
+       with the input queue stopped.
+     - medium
+     - Service lookups and requests that hold a resource skip only the sets
+       held in T1 to T3, never a queued completion. The merges into T2 and
+       T3 cover a completion that lands during their lookup. The maintenance
+       bound becomes 19 cycles with the RTL.
+     - ``yl2_pipe_restage`` with the queued-completion exclusion removed for
+       every request (see the model document), ``scrub_rate_maint`` (once
+       the RTL moves)
+   * - Re-staged pipeline review: the flag registered at T2 that the lookup
+       entering T3 may allocate, on which the plan based the held wake,
+       needs for writeback entries the dirty and owner bits of the chosen
+       victim, a decode of the victim choice in T2.
+     - medium
+     - The flag is dropped. The held-wake rule of the input queue change
+       reads registers only (counts, holds and slot phases) and needs no
+       view of the lookup in T3.
+     - input queue tests of the held wakes (once both changes are built)
+   * - Re-staged pipeline review: the held-wake rule agreed in the plan
+       differed from the one written for the input queue change, and a
+       holder waiting for a queued completion of its set kept an entry
+       unused for up to 25 cycles.
+     - medium
+     - The plan states that the held-wake rule of the input queue change
+       stands and lists only what the re-staged pipeline adds: the
+       comparison for T3 as a register, a wait of at most three cycles for
+       the holder's set, and the hold kept over a T1 bubble. It is open if
+       that change is not adopted.
+     - input queue tests of the held wakes (once both changes are built)
+   * - Re-staged pipeline review: the new order rule for the waiters of one
+       miss entry depended on whether a requester had a free grant buffer
+       place, which no port shows, so the reference model could not check
+       it.
+     - medium
+     - The interface specification states that the waiters of one entry are
+       served in any order, each from the state the one before left, which
+       a checker can follow from the grants. The present pipeline meets it.
+     - ``random``, ``io_random`` with the reference model, which orders
+       writes by their grants (not rerun for this change)
+   * - Re-staged pipeline review: the holder's wait for its set quoted the old
+       completion bound of 25 cycles and was not bounded by one completion.
+     - low
+     - Holders no longer wait for queued completions, so the wait is at most
+       three cycles.
+     - the case of the row above on queued completions

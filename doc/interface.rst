@@ -636,8 +636,13 @@ grant table.
      - the sharer is invalidated. Its Upgrade is then served as a ReadUnique
        and is granted E with data.
    * - misses to one line
-     - up to four requests wait in the line's miss entry. They are served in
-       the order of their arrival at the bank once the line is filled.
+     - up to four requests wait in the line's miss entry. Once the line is
+       filled they are served one at a time in any order, each from the
+       state that the one before left.
+   * - snoop against a grant of another line to the same core
+     - order free. A grant whose request is looked up in the first cycle in
+       which the snoop waits for earlier grants can reach the core before or
+       after the snoop.
    * - requests of one source to different lines
      - order free. A later request may be granted first.
    * - a request and a later eviction of one core

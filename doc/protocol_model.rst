@@ -1,14 +1,16 @@
 Protocol models
 ===============
 
-The core protocol and the bank pipeline are written as two Murphi models under
+The core protocol and the bank pipeline are written as Murphi models under
 ``model/`` and checked with rumur by ``make model``. The message model
 (``yl2_msg.m``) covers the five channels between the L1s and one bank. The
 pipeline model (``yl2_pipe.m``) follows one bank cycle by cycle from T0 to T4
-with its miss entries, completion write queue and parking. Each model was
-written from the Yatton-L2 interface specification and the Yatton-L2
-microarchitecture, and every counterexample it found is listed below as a
-message sequence for a directed test.
+with its miss entries, completion write queue and parking, as the RTL has
+them. The re-staged pipeline model (``yl2_pipe_restage.m``) does the same for
+the re-staged pipeline that the microarchitecture plans and the RTL does not
+have yet. Each model was written from the Yatton-L2 interface specification
+and the Yatton-L2 microarchitecture, and every counterexample it found is
+listed below as a message sequence for a directed test.
 
 Message model
 -------------
@@ -189,10 +191,58 @@ The checked properties are:
   some entry, an entry of its set, or the writeback entry is busy);
 * no state without an enabled rule.
 
+Re-staged pipeline model
+------------------------
+
+The re-staged pipeline model has the size, the requests, the entries and the
+environment rules of the pipeline model, and the stages of Re-staged pipeline
+in the microarchitecture. T0 picks from eligibility flags registered in the
+cycle before, which leave out requests of the set of the lookup then in T1 and
+of the sets in the completion write queue. A request that arrives is given its
+flag from the same state. Only the stalls and bypasses of the plan are
+modelled:
+
+* T1 becomes a bubble when its set is the set in T2, or in any cycle through
+  a separate clock rule that stands for a grant credit taken by a miss entry.
+  The request returns to queued or woken;
+* the entry match and the reserved ways are taken in T1 from the entries
+  registered at the start of the cycle, with no compare against older
+  lookups;
+* the row is read in T1 after the write of that cycle (the write-first
+  bypass), and the write of the T2 cycle is merged into it (``yl2_dir``).
+  Lookups in T3 and T4 get no bypass;
+* the head of the completion write queue is merged into the row on its way to
+  T3 when its set matches, whether or not it is chosen;
+* the tag compare and the victim choice are made in T2, and T3 decides from
+  them with the free entry count, the lowest free entry and the writeback
+  entry state registered at the start of the cycle;
+* the write port is loaded in T3 with the lookup's row write, or else the
+  queue head, and the write reaches the array in the next cycle. A completion
+  retires in that cycle;
+* aging leaves out the victim way and the ways reserved by entries;
+* retirements and freed writeback entries are recorded from T1 to T3, and a
+  request that parks on such an event is replayed at once;
+* one correctable error can enter any way of the array at any time. A lookup
+  whose row in T3 holds it repairs every such way at T4 and is looked up
+  again. A written or merged way carries no error.
+
+The checked properties are those of the pipeline model, the row write check
+applied where the write reaches the array, and three more:
+
+* the row in T3 equals the array in every way that no entry reserves;
+* no lookup writes a way that an entry reserves for a hit, and a repair
+  writes back the content that the array holds;
+* no two lookups of one set are in T2 and T3, or in T1 and T3, together.
+
+Without the error the merges of completion writes into T2 and T3 would change
+no outcome, because a completion writes only a way that its entry reserves.
+With it, a lookup that read the way before its completion landed would repair
+the old word over the completion unless the merge dropped the error.
+
 Size and what is left out
 -------------------------
 
-Both models are smaller than the block and smaller than first planned,
+The models are smaller than the block and smaller than first planned,
 because a run must end within five minutes. The constants at the top of each
 model set the size.
 
@@ -229,6 +279,14 @@ model set the size.
        free among woken requests and so covers arrival order. Exhaustive
        exploration and the liveness check: at a depth of 30 the run covers
        every counterexample listed below, which are at most 20 steps long.
+   * - ``yl2_pipe_restage``
+     - the size of ``yl2_pipe``, explored to a depth of 30 steps
+     - What ``yl2_pipe`` leaves out. Grant credits are not counted, and a
+       credit taken by a miss entry is a free choice of the clock. The
+       snoop block, the held wakes and prefetches of the input queue plans,
+       and the scrub and flush spacing. ECC beyond one correctable error:
+       uncorrectable errors, a second error in one way and the replay that
+       continues with a corrected row.
 
 A queue of one place and one merge per entry are used so that the full queue
 stall and the merge limit are reached with two entries.
@@ -275,6 +333,41 @@ The run size is what ``make model`` checks.
      - more than 70,000,000
      - stopped after 1,190 s
      - no error up to the stop
+   * - ``yl2_pipe_restage``, run size
+     - 38,059,197
+     - 910 s under a load of about 24, 801 CPU seconds on eight threads
+     - no error to a depth of 30
+   * - ``yl2_pipe_restage``, run size without the error rule
+     - 7,681,455 to 13,578,100 in three runs
+     - 161 s to 367 s under load
+     - no error to a depth of 30
+   * - ``yl2_pipe_restage``, run size, no request held back by a queued
+       completion
+     - 54,305,149
+     - 695 s under load on two threads
+     - no error to a depth of 30
+   * - ``yl2_pipe``, run size, again beside the re-staged model
+     - 29,823,943
+     - 795 s under the same load
+     - no error to a depth of 30
+   * - ``yl2_msg``, run size, again beside the re-staged model
+     - 1,322,305
+     - 472 s under the same load
+     - no error
+
+The run without the queued-completion exclusion stands for the service lookups
+and the requests that hold a resource, which skip only the sets held in T1 to
+T3. It covers the case in which every request skips that exclusion, not a mix
+of requests that do and requests that do not, and neither services nor holds
+are modelled. It was made with ``rumur --threads 2`` on a copy of the model
+whose eligibility ignores the queue. The re-staged run took 801 CPU seconds, about as much as the pipeline model of
+the present stages, which ran in 81 s on an idle machine, so it is kept at the
+same depth. The state count of a bounded run differs with the number of
+threads and between runs of the same build, as the runs without the error rule
+show. The last three rows were run with ``make model`` split by ``MODELS``
+(``MODELS=yl2_pipe_restage bash model/run.sh build/model``). Of the runs
+without the error rule, the smallest was made the same way and the other two
+with ``rumur --threads 2`` and the same options.
 
 The checks were shown to fail on purpose. With the snoop hold at the cport
 removed, ``yl2_msg`` fails the inclusion invariant within 176 states. With the
@@ -284,6 +377,17 @@ was found by these models before the fix that follows it was put in. With
 each of the three pipeline fixes taken out again, the run size finds the
 counterexample (way reservation in 1,338 states, victim line in 248,403,
 wake events in 54,315).
+
+The re-staged model fails on purpose too. Without the bubble at T1, or with
+the set of the lookup in T1 left out of the eligibility, two ReadShared of one
+line are looked up two stages apart and both allocate an entry (no two
+entries hold one line, within 912 and 2,972 states). With the row of T1 read
+before the write of its cycle, the T3 row misses the write of the lookup
+ahead (within 307,993 states). Without the merge of the queue head into T3,
+or without the merge of the write of the cycle into T2, a repair writes an old
+word over a completion (within 57,309 and 109,253 states). These five runs
+were made with ``rumur --threads 1`` at the run size, the error rule present
+in the last two only.
 
 Decisions
 ---------
@@ -331,6 +435,18 @@ Pipeline model:
   the lookup in T2 (see the third and fifth counterexamples).
 * A request that parks on any wake event is replayed at once if that event
   happened while it was in T2 or T3 (see the fourth counterexample).
+
+Re-staged pipeline model:
+
+* The eligibility of a request that arrives between two cycles is taken from
+  the state after the earlier one, as the eligibility of the queued requests
+  is.
+* A pick that becomes a bubble at T1 leaves out of the next eligibility only
+  the sets of the lookups that stay in the pipeline.
+* The free entry count, the lowest free entry and the writeback entry state
+  at T3 are those at the start of the cycle, so an entry or writeback entry
+  freed in the cycle of the decision is used from the next cycle, and the
+  wake event of that cycle replays a request that parked for it.
 
 Open points
 -----------
