@@ -172,12 +172,15 @@ module yl2_mshr_retire_formal (
     for (i = 0; i < 32; i = i + 1) if (!u_mshr.act_q[i]) free_entries = free_entries + 6'd1;
   end
 
-  // one task proves the bound and another the limits of the arbiters
-`ifdef CHECK_BOUND
+  // facts of the chosen entry shared by the bound and the live tasks
+`ifdef CHECK_FACTS
+  wire cmp_held = ms_cmp_valid && ms_cmp_idx == {1'b0, pick};
+  wire cmp_need = u_mshr.u_ctl.cmp_need_q[pick];
+  wire cmp_sent = u_mshr.u_ctl.cmp_sent_q[pick];
+  wire cmp_done = u_mshr.u_ctl.cmp_done_q[pick];
+
   always @(*) begin
     if (rst_n && !first_cycle) begin
-      retires_within_bound : assert (!(retiring && tracked_q) || count_q <= RETIRE_BOUND);
-
       free_count_matches : assert (ms_free_count == free_entries);
 
       // reads and fills of the chosen entry against the harness records
@@ -194,16 +197,13 @@ module yl2_mshr_retire_formal (
       first_beat_due : assert (!rd_out_q[pick] || beat1_q[pick] || (!fill0 && !f1_holds));
       second_beat_due : assert (!rd_out_q[pick] || !beat1_q[pick] || fill0 || (f1_holds && !u_mshr.u_ctl.f1_beat_q));
       no_read_no_beat : assert (rd_out_q[pick] || !beat1_q[pick]);
+      filled_in_order : assert (!act || !fill1 || fill0);
+      read_progress : assert (!act || !reads || rd_need || fill1 || rd_held || rd_out_q[pick] || f1_holds);
 
-      // the entry after its last fill beat
-      tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_q[pick] &&
-                                             !rd_held));
-      closing_counted_once : assert (!tracked_q || fill1 || (closing && count_q == 6'd0));
-      steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= RETIRE_BOUND);
-
-      // grants of the chosen entry
+      // grants, snoops and completions of the chosen entry
       source_in_range : assert (!act || src <= 4'd8);
-      noalloc_no_completion : assert (!act || kind != KIND_NOALLOC || !u_mshr.u_ctl.cmp_need_q[pick]);
+      miss_kind : assert (!act || kind != 2'd3);
+      noalloc_no_completion : assert (!act || kind != KIND_NOALLOC || !cmp_need);
       busy_in_register : assert (!act || !busy || (credit && u_mshr.u_ctl.gnt_q[pick] &&
                                  !u_mshr.u_ctl.gnt_done_q[pick] && kind != KIND_NOALLOC &&
                                  (gdat ? dreq_holds : gntn_holds)));
@@ -213,8 +213,29 @@ module yl2_mshr_retire_formal (
       snoop_once : assert (!u_mshr.u_ctl.snp_need_q[pick] || (!u_mshr.u_ctl.snp_wait_q[pick] && !snp_held &&
                                                              !snp_out_q[pick]));
       snoop_out : assert (!snp_out_q[pick] || (act && u_mshr.u_ctl.snp_wait_q[pick]));
+      snoop_waits : assert (!act || !u_mshr.u_ctl.snp_wait_q[pick] || snp_held || snp_out_q[pick]);
       dreq_register : assert (!dreq_holds || (act && busy && gdat));
       gntn_register : assert (!gntn_holds || (act && busy && !gdat));
+      completion_in_register : assert (!cmp_held || (act && cmp_need && cmp_sent && !cmp_done && !cmp_out_q[pick]));
+      completion_out : assert (!cmp_out_q[pick] || (act && cmp_need && cmp_sent && !cmp_done));
+      completion_waits : assert (!act || !cmp_sent || cmp_done || cmp_held || cmp_out_q[pick]);
+      completion_needed : assert (!act || cmp_need || (!cmp_sent && !cmp_done));
+      completion_done_after_sent : assert (!act || !cmp_done || cmp_sent);
+    end
+  end
+`endif
+
+  // one task proves the bound, one the progress of the chosen entry and one the arbiter limits
+`ifdef CHECK_BOUND
+  always @(*) begin
+    if (rst_n && !first_cycle) begin
+      retires_within_bound : assert (!(retiring && tracked_q) || count_q <= RETIRE_BOUND);
+
+      // the entry after its last fill beat
+      tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_q[pick] &&
+                                             !rd_held));
+      closing_counted_once : assert (!tracked_q || fill1 || (closing && count_q == 6'd0));
+      steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= RETIRE_BOUND);
     end
   end
 
@@ -229,6 +250,9 @@ module yl2_mshr_retire_formal (
   end
 `endif
 `endif
+
+
+`include "yl2_mshr_live_formal.svh"
 
   // passes at each round-robin arbiter
 `ifdef CHECK_LIMITS

@@ -32,6 +32,8 @@ module yl2_mshr_formal_sva (
     input logic dt_ms_ready,
     input logic tp_gntn_ready,
     input logic tp_cmp_ready,
+    input logic ms_cmp_valid,
+    input logic [5:0] ms_cmp_idx,
     input logic [32:0] want_cmp,
     input logic [32:0] want_take,
     input logic [32:0] want_dreq,
@@ -48,10 +50,6 @@ module yl2_mshr_formal_sva (
     input logic [32:0] gntn_grant,
     input logic [32:0] rls_grant,
     input logic [32:0] retire_grant,
-    input logic [32:0] cmp_mask,
-    input logic [32:0] take_mask,
-    input logic [32:0] dreq_mask,
-    input logic [32:0] gntn_mask,
     input logic [32:0] fill0_q,
     input logic [32:0] fill1_q,
     input logic [32:0] rd_need_q,
@@ -222,6 +220,17 @@ module yl2_mshr_formal_sva (
 
     source_in_range :
     assert property (act_q[e] |-> ent_src[e] <= 4'd8);
+    miss_kind :
+    assert property (act_q[e] |-> ent_kind[e] != 2'd3);
+    filled_in_order :
+    assert property (act_q[e] && fill1_q[e] |-> fill0_q[e]);
+    completion_needed :
+    assert property (act_q[e] && !cmp_need_q[e] |-> !cmp_sent_q[e] && !cmp_done_q[e]);
+    completion_done_after_sent :
+    assert property (act_q[e] && cmp_done_q[e] |-> cmp_sent_q[e]);
+    completion_in_register :
+    assert property (ms_cmp_valid && ms_cmp_idx == 6'(e) |-> act_q[e] && cmp_need_q[e] && cmp_sent_q[e] &&
+                     !cmp_done_q[e]);
     read_after_snoop :
     assert property (act_q[e] && reads && !rd_need_q[e] |-> snp_idle);
     read_needed :
@@ -255,45 +264,6 @@ module yl2_mshr_formal_sva (
     assert property (dreq_holds |-> act_q[e] && gnt_busy_q[e] && ent_gdat[e]);
     gntn_register :
     assert property (gntn_holds |-> act_q[e] && gnt_busy_q[e] && !ent_gdat[e]);
-  end
-
-  // A round-robin arbiter serves at most 32 other entries ahead of a waiting one. The mask holds
-  // every bit at and above the pointer, a clear mask standing for pointer 0, and the passes so far
-  // plus the entries between the pointer and the waiting entry never exceed the limit.
-  localparam int PASS_LIMIT = N - 1;
-  logic [N-1:0] arb_want[0:3];
-  logic [N-1:0] arb_grant[0:3];
-  logic [N-1:0] arb_mask[0:3];
-  logic arb_advance[0:3];
-  assign arb_want    = '{want_cmp, want_take, want_dreq, want_gntn};
-  assign arb_grant   = '{cmp_grant, take_grant, dreq_grant, gntn_grant};
-  assign arb_mask    = '{cmp_mask, take_mask, dreq_mask, gntn_mask};
-  assign arb_advance = '{cmp_load, take_fire, dreq_load, gntn_load};
-
-  for (genvar a = 0; a < 4; a++) begin : gen_arbiter
-    int pointer;
-    always_comb pointer = N - $countones(arb_mask[a]);
-
-    mask_is_suffix :
-    assert property (((arb_mask[a] << 1) & ~arb_mask[a]) == '0);
-
-    for (genvar e = 0; e < N; e++) begin : gen_entry
-      logic [5:0] passed_q;
-      int ahead;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) passed_q <= '0;
-        else if (!arb_want[a][e] || (arb_advance[a] && arb_grant[a][e])) passed_q <= '0;
-        else if (arb_advance[a]) passed_q <= passed_q + 6'd1;
-      end
-
-      always_comb ahead = arb_mask[a][e] ? e - pointer : N - pointer + e;
-
-      passes_and_distance :
-      assert property (arb_want[a][e] |-> int'(passed_q) + ahead <= PASS_LIMIT);
-      passed_within_limit :
-      assert property (int'(passed_q) <= PASS_LIMIT);
-    end
   end
 
 endmodule
@@ -331,10 +301,6 @@ bind yl2_mshr yl2_mshr_formal_sva u_mshr_formal_sva (
     .gntn_grant  (u_ctl.gntn_grant),
     .rls_grant   (u_ctl.rls_grant),
     .retire_grant(u_ctl.retire_grant),
-    .cmp_mask    (u_ctl.u_cmp_arb.priority_mask),
-    .take_mask   (u_ctl.u_take_arb.priority_mask),
-    .dreq_mask   (u_ctl.u_dreq_arb.priority_mask),
-    .gntn_mask   (u_ctl.u_gntn_arb.priority_mask),
     .fill0_q     (u_ctl.fill0_q),
     .fill1_q     (u_ctl.fill1_q),
     .rd_need_q   (u_ctl.rd_need_q),

@@ -38,6 +38,9 @@ module yl2_tagpipe_sva #(
     input [ 1:0] done_action_t3,
     input        tp_alloc_valid_t3,
     input [ 1:0] tp_alloc_kind_t3,
+    input        tp_alloc_gnt_t3,
+    input        tp_alloc_gnt_data_t3,
+    input        tp_alloc_credit_t3,
     input        tp_merge_valid_t3,
     input        t3_cam_hit,
     input        t3_cam_mergeable,
@@ -97,6 +100,7 @@ module yl2_tagpipe_sva #(
   localparam SW = $clog2(SETS);
   localparam TAG_DATA_W = 41 - $clog2(SETS);
   localparam [1:0] ACT_PARK = 2'd1;
+  localparam [1:0] KIND_UNCACHED = 2'd1;
   localparam [1:0] KIND_MAINT = 2'd3;
   localparam [1:0] SVC_FLUSH = 2'd2;
   localparam [1:0] SVC_SCRUB = 2'd3;
@@ -148,6 +152,16 @@ module yl2_tagpipe_sva #(
           xb_gntn_credit[dest] |-> gntn_count[dest] < 3'd4 || pick_take_gntn_t0);
     end
   endgenerate
+
+  // A read without allocation and a grant without data cannot take a credit in the miss
+  // entries, so they are allocated holding the requester's.
+  a_alloc_uncached_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_kind_t3 == KIND_UNCACHED |->
+      tp_alloc_gnt_data_t3 && tp_alloc_credit_t3);
+  a_alloc_dataless_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && !tp_alloc_gnt_data_t3 |-> tp_alloc_credit_t3);
 
   // completion queue and entry grant handshakes
   a_cmp_stable :

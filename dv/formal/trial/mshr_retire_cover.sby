@@ -7,7 +7,7 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-read_slang -D CHECK_BOUND -D CHECK_COVER --top yl2_mshr_retire_formal yl2_mshr_retire_formal.sv yl2_rr_limit_formal.sv -f rtl/yl2.f
+read_slang -D CHECK_BOUND -D CHECK_FACTS -D CHECK_COVER --top yl2_mshr_retire_formal yl2_mshr_retire_formal.sv yl2_rr_limit_formal.sv yl2_live_wait_formal.sv -f rtl/yl2.f
 prep -top yl2_mshr_retire_formal
 memory_map
 opt -full
@@ -15,5 +15,7 @@ opt -full
 [files]
 ../yl2_mshr_retire_formal.sv
 ../yl2_rr_limit_formal.sv
+../yl2_live_wait_formal.sv
+../yl2_mshr_live_formal.svh
 ../yl2_mshr_formal_inst.svh
 rtl ../../../rtl

@@ -1,0 +1,472 @@
+`ifdef CHECK_LIVE
+  // environment bounds in cycles
+  localparam RD_READY_BOUND = 8;
+  localparam FILL_BOUND = 64;
+  localparam SNP_READY_BOUND = 8;
+  localparam SNP_DONE_BOUND = 64;
+  localparam CMP_READY_BOUND = 25;
+  localparam CMP_DONE_BOUND = 25;
+  localparam DATA_READY_BOUND = 8;
+  localparam GNTN_READY_BOUND = 8;
+  localparam CREDIT_BOUND = 32;
+
+  wire check = rst_n && !first_cycle;
+  wire start = tp_alloc_valid_t3 && ms_alloc_idx == {1'b0, pick};
+
+  // A read without allocation and a grant without data cannot take a credit after allocation, so
+  // the tag pipeline hands them the requester's credit. yl2_tagpipe_sva asserts the same.
+  always @(*) begin
+    if (tp_alloc_valid_t3 && tp_alloc_gnt_t3) begin
+      if (tp_alloc_kind_t3 == KIND_NOALLOC) assume (tp_alloc_gnt_data_t3 && tp_alloc_credit_t3);
+      if (!tp_alloc_gnt_data_t3) assume (tp_alloc_credit_t3);
+    end
+  end
+
+  // readies low for a bounded run
+  reg [7:0] rd_run_q;
+  reg [7:0] snp_run_q;
+  reg [7:0] cmp_run_q;
+  reg [7:0] data_run_q;
+  reg [7:0] gntn_run_q;
+
+  // answers to the chosen entry and its credit
+  reg [7:0] fill_age_q;
+  reg [7:0] snp_age_q;
+  reg [7:0] cmp_age_q;
+  reg [7:0] credit_run_q;
+
+  wire snp_need = u_mshr.u_ctl.snp_need_q[pick];
+  wire snp_wait = u_mshr.u_ctl.snp_wait_q[pick];
+  wire gnt_done = u_mshr.u_ctl.gnt_done_q[pick];
+  wire fill_last = mm_fill_valid && mm_fill_id == pick && beat1_q[pick];
+  wire snp_answer = sn_done_go && sn_done_idx == {1'b0, pick};
+  wire cmp_answer = tp_cmp_done_go && tp_cmp_done_idx == {1'b0, pick};
+  wire take_pending = grant_pending && gdat && !credit && u_mshr.u_ctl.gnt_ready[pick];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_run_q     <= 8'd0;
+      snp_run_q    <= 8'd0;
+      cmp_run_q    <= 8'd0;
+      data_run_q   <= 8'd0;
+      gntn_run_q   <= 8'd0;
+      fill_age_q   <= 8'd0;
+      snp_age_q    <= 8'd0;
+      cmp_age_q    <= 8'd0;
+      credit_run_q <= 8'd0;
+    end else begin
+      rd_run_q     <= mm_rd_ready ? 8'd0 : rd_run_q + 8'd1;
+      snp_run_q    <= sn_snp_ready ? 8'd0 : snp_run_q + 8'd1;
+      cmp_run_q    <= tp_cmp_ready ? 8'd0 : cmp_run_q + 8'd1;
+      data_run_q   <= dt_ms_ready ? 8'd0 : data_run_q + 8'd1;
+      gntn_run_q   <= tp_gntn_ready ? 8'd0 : gntn_run_q + 8'd1;
+      fill_age_q   <= rd_out_q[pick] && !fill_last ? fill_age_q + 8'd1 : 8'd0;
+      snp_age_q    <= snp_out_q[pick] && !snp_answer ? snp_age_q + 8'd1 : 8'd0;
+      cmp_age_q    <= cmp_out_q[pick] && !cmp_answer ? cmp_age_q + 8'd1 : 8'd0;
+      credit_run_q <= take_pending && !tp_gntd_avail[src] ? credit_run_q + 8'd1 : 8'd0;
+    end
+  end
+
+  always @(*) begin
+    assume (mm_rd_ready || rd_run_q < RD_READY_BOUND);
+    assume (sn_snp_ready || snp_run_q < SNP_READY_BOUND);
+    assume (tp_cmp_ready || cmp_run_q < CMP_READY_BOUND);
+    assume (dt_ms_ready || data_run_q < DATA_READY_BOUND);
+    assume (tp_gntn_ready || gntn_run_q < GNTN_READY_BOUND);
+    assume (!rd_out_q[pick] || fill_age_q < FILL_BOUND || fill_last);
+    assume (!snp_out_q[pick] || snp_age_q < SNP_DONE_BOUND || snp_answer);
+    assume (!cmp_out_q[pick] || cmp_age_q < CMP_DONE_BOUND || cmp_answer);
+    assume (!take_pending || tp_gntd_avail[src] || credit_run_q < CREDIT_BOUND);
+  end
+
+  // pass counts of the arbiters the chosen entry waits at
+  yl2_rr_limit_formal u_snp_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (u_mshr.u_ctl.want_snp[pick]),
+      .advance      (u_mshr.u_ctl.snp_load),
+      .granted      (u_mshr.u_ctl.snp_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_snp_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_rd_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (u_mshr.u_ctl.want_rd[pick]),
+      .advance      (u_mshr.u_ctl.rd_load),
+      .granted      (u_mshr.u_ctl.rd_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_rd_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_cmp_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_cmp),
+      .advance      (u_mshr.u_ctl.cmp_load),
+      .granted      (u_mshr.u_ctl.cmp_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_cmp_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_take_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_take),
+      .advance      (u_mshr.u_ctl.take_fire),
+      .granted      (u_mshr.u_ctl.take_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_take_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_dreq_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_dreq),
+      .advance      (u_mshr.u_ctl.dreq_load),
+      .granted      (u_mshr.u_ctl.dreq_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_dreq_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_gntn_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_gntn),
+      .advance      (u_mshr.u_ctl.gntn_load),
+      .granted      (u_mshr.u_ctl.gntn_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_gntn_arb.priority_mask)
+  );
+
+  // steps of the chosen entry, each pending for a bounded number of cycles
+  wire [11:0] snp_req_elapsed;
+  wire [11:0] snp_held_elapsed;
+  wire [11:0] snp_out_elapsed;
+  wire [11:0] rd_req_elapsed;
+  wire [11:0] rd_held_elapsed;
+  wire [11:0] fill_elapsed;
+  wire [11:0] close_elapsed;
+  wire [11:0] cmp_req_elapsed;
+  wire [11:0] cmp_held_elapsed;
+  wire [11:0] cmp_out_elapsed;
+  wire [11:0] take_elapsed;
+  wire [11:0] dreq_req_elapsed;
+  wire [11:0] dreq_held_elapsed;
+  wire [11:0] gntn_req_elapsed;
+  wire [11:0] gntn_held_elapsed;
+  wire [11:0] rls_elapsed;
+  wire [11:0] retire_elapsed;
+
+  yl2_live_wait_formal #(
+      .STALL(SNP_READY_BOUND),
+      .LIMIT(32)
+  ) u_snp_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (u_mshr.u_ctl.want_snp[pick]),
+      .finished (!snp_need),
+      .passed   (u_snp_limit.passed_q),
+      .run      (snp_run_q),
+      .elapsed_q(snp_req_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(SNP_READY_BOUND),
+      .LIMIT(0)
+  ) u_snp_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (snp_held),
+      .finished (!snp_need && !snp_held),
+      .passed   (6'd0),
+      .run      (snp_run_q),
+      .elapsed_q(snp_held_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(SNP_DONE_BOUND),
+      .LIMIT(0)
+  ) u_snp_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (snp_out_q[pick]),
+      .finished (!snp_need && !snp_held && !snp_out_q[pick]),
+      .passed   (6'd0),
+      .run      (snp_age_q),
+      .elapsed_q(snp_out_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(RD_READY_BOUND),
+      .LIMIT(32)
+  ) u_rd_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (u_mshr.u_ctl.want_rd[pick]),
+      .finished (!rd_need),
+      .passed   (u_rd_limit.passed_q),
+      .run      (rd_run_q),
+      .elapsed_q(rd_req_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(RD_READY_BOUND),
+      .LIMIT(0)
+  ) u_rd_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (rd_held),
+      .finished (!rd_need && !rd_held),
+      .passed   (6'd0),
+      .run      (rd_run_q),
+      .elapsed_q(rd_held_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(FILL_BOUND),
+      .LIMIT(0)
+  ) u_fill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (rd_out_q[pick]),
+      .finished (!rd_need && !rd_held && !rd_out_q[pick]),
+      .passed   (6'd0),
+      .run      (fill_age_q),
+      .elapsed_q(fill_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(0),
+      .LIMIT(0)
+  ) u_close (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (closing),
+      .finished (fill1),
+      .passed   (6'd0),
+      .run      (8'd0),
+      .elapsed_q(close_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(CMP_READY_BOUND),
+      .LIMIT(32)
+  ) u_cmp_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (want_cmp),
+      .finished (cmp_sent || !cmp_need),
+      .passed   (u_cmp_limit.passed_q),
+      .run      (cmp_run_q),
+      .elapsed_q(cmp_req_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(CMP_READY_BOUND),
+      .LIMIT(0)
+  ) u_cmp_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (cmp_held),
+      .finished ((cmp_sent && !cmp_held) || !cmp_need),
+      .passed   (6'd0),
+      .run      (cmp_run_q),
+      .elapsed_q(cmp_held_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(CMP_DONE_BOUND),
+      .LIMIT(0)
+  ) u_cmp_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (cmp_out_q[pick]),
+      .finished (cmp_done || !cmp_need),
+      .passed   (6'd0),
+      .run      (cmp_age_q),
+      .elapsed_q(cmp_out_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(CREDIT_BOUND),
+      .LIMIT(32)
+  ) u_take (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (take_pending),
+      .finished (credit || gnt_done),
+      .passed   (u_take_limit.passed_q),
+      .run      (credit_run_q),
+      .elapsed_q(take_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(DATA_READY_BOUND),
+      .LIMIT(32)
+  ) u_dreq_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (want_dreq),
+      .finished (busy || gnt_done),
+      .passed   (u_dreq_limit.passed_q),
+      .run      (data_run_q),
+      .elapsed_q(dreq_req_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(DATA_READY_BOUND),
+      .LIMIT(0)
+  ) u_dreq_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (act && busy && gdat),
+      .finished (gnt_done),
+      .passed   (6'd0),
+      .run      (data_run_q),
+      .elapsed_q(dreq_held_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(GNTN_READY_BOUND),
+      .LIMIT(32)
+  ) u_gntn_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (want_gntn),
+      .finished (busy || gnt_done),
+      .passed   (u_gntn_limit.passed_q),
+      .run      (gntn_run_q),
+      .elapsed_q(gntn_req_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(GNTN_READY_BOUND),
+      .LIMIT(0)
+  ) u_gntn_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (act && busy && !gdat),
+      .finished (gnt_done),
+      .passed   (6'd0),
+      .run      (gntn_run_q),
+      .elapsed_q(gntn_held_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(0),
+      .LIMIT(32)
+  ) u_rls (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (want_rls),
+      .finished (!u_mshr.u_ctl.rls_need_q[pick]),
+      .passed   (6'd0),
+      .run      (8'd0),
+      .elapsed_q(rls_elapsed)
+  );
+
+  yl2_live_wait_formal #(
+      .STALL(0),
+      .LIMIT(32)
+  ) u_retire (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (check),
+      .start    (start),
+      .pending  (want_retire),
+      .finished (!act),
+      .passed   (6'd0),
+      .run      (8'd0),
+      .elapsed_q(retire_elapsed)
+  );
+
+  // the sum of the step bounds, (STALL + 1) * LIMIT + STALL + 1 each
+  localparam ARB_WAIT = 33;
+  localparam LIVE_BOUND = (SNP_READY_BOUND + 1) * (ARB_WAIT + 1) + SNP_DONE_BOUND + 1 +
+      (RD_READY_BOUND + 1) * (ARB_WAIT + 1) + FILL_BOUND + 1 + 1 +
+      (CMP_READY_BOUND + 1) * (ARB_WAIT + 1) + CMP_DONE_BOUND + 1 +
+      (CREDIT_BOUND + 1) * ARB_WAIT + (DATA_READY_BOUND + 1) * (ARB_WAIT + 1) +
+      (GNTN_READY_BOUND + 1) * (ARB_WAIT + 1) + 2 * ARB_WAIT;
+
+  wire [16:0] elapsed_sum = snp_req_elapsed + snp_held_elapsed + snp_out_elapsed + rd_req_elapsed +
+      rd_held_elapsed + fill_elapsed + close_elapsed + cmp_req_elapsed + cmp_held_elapsed +
+      cmp_out_elapsed + take_elapsed + dreq_req_elapsed + dreq_held_elapsed + gntn_req_elapsed +
+      gntn_held_elapsed + rls_elapsed + retire_elapsed;
+
+  wire some_pending = u_mshr.u_ctl.want_snp[pick] || snp_held || snp_out_q[pick] ||
+      u_mshr.u_ctl.want_rd[pick] || rd_held || rd_out_q[pick] || closing || want_cmp || cmp_held ||
+      cmp_out_q[pick] || take_pending || want_dreq || want_gntn || busy || want_rls || want_retire;
+
+  // cycles since the chosen entry was allocated
+  reg [16:0] age_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_q <= 17'd0;
+    else if (start) age_q <= 17'd0;
+    else if (act && age_q != 17'h1ffff) age_q <= age_q + 17'd1;
+  end
+
+  always @(*) begin
+    if (check) begin
+      retires_in_time : assert (!act || age_q <= LIVE_BOUND);
+
+      // grants that hold their credit from allocation
+      dataless_grant_credit : assert (!grant_pending || gdat || credit);
+      noalloc_grant_forwarded : assert (!grant_pending || kind != KIND_NOALLOC || (gdat && credit && !fill0));
+
+      // every cycle of an entry is a cycle of a pending step
+      entry_progresses : assert (!act || some_pending);
+      age_within_steps : assert (age_q <= elapsed_sum);
+
+      // records of the environment bounds
+      fill_in_time : assert (fill_age_q <= FILL_BOUND);
+      snoop_in_time : assert (snp_age_q <= SNP_DONE_BOUND);
+      completion_in_time : assert (cmp_age_q <= CMP_DONE_BOUND);
+      read_ready_run : assert (rd_run_q <= RD_READY_BOUND);
+      snoop_ready_run : assert (snp_run_q <= SNP_READY_BOUND);
+      completion_ready_run : assert (cmp_run_q <= CMP_READY_BOUND);
+      data_ready_run : assert (data_run_q <= DATA_READY_BOUND);
+      dataless_ready_run : assert (gntn_run_q <= GNTN_READY_BOUND);
+      credit_run : assert (credit_run_q <= CREDIT_BOUND);
+    end
+  end
+`endif
