@@ -26,6 +26,7 @@
   wire [5:0] ms_snp_idx;
   wire ms_gntd_take;
   wire [3:0] ms_gntd_dest;
+  wire [8:0] ms_gntd_wait;
 
   // allocation only into a free entry
   always @(*) begin
@@ -91,6 +92,7 @@
       .tp_gntn_avail          (9'h1ff),
       .ms_gntd_take           (ms_gntd_take),
       .ms_gntd_dest           (ms_gntd_dest),
+      .ms_gntd_wait           (ms_gntd_wait),
       .ms_gntn_valid          (),
       .tp_gntn_ready          (tp_gntn_ready),
       .ms_gntn_hdr            (),

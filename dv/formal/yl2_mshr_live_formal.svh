@@ -7,7 +7,7 @@
   localparam CMP_READY_BOUND = 25;
   localparam CMP_DONE_BOUND = 25;
   localparam DATA_READY_BOUND = 8;
-  localparam GNTN_READY_BOUND = 8;
+  localparam GNTN_READY_BOUND = 6;
   localparam CREDIT_BOUND = 32;
 
   wire check = rst_n && !first_cycle;
@@ -22,7 +22,7 @@
     end
   end
 
-  // readies low for a bounded run
+  // registers refused for a bounded run
   reg [7:0] rd_run_q;
   reg [7:0] snp_run_q;
   reg [7:0] cmp_run_q;
@@ -38,10 +38,15 @@
   wire snp_need = u_mshr.u_ctl.snp_need_q[pick];
   wire snp_wait = u_mshr.u_ctl.snp_wait_q[pick];
   wire gnt_done = u_mshr.u_ctl.gnt_done_q[pick];
+  wire rd_refused = u_mshr.u_ctl.rd_valid_q && !mm_rd_ready;
+  wire snp_refused = ms_snp_valid && !sn_snp_ready;
+  wire cmp_refused = ms_cmp_valid && !tp_cmp_ready;
+  wire data_refused = u_mshr.u_ctl.dreq_valid_q && !dt_ms_ready;
+  wire gntn_refused = u_mshr.u_ctl.gntn_valid_q && !tp_gntn_ready;
   wire fill_last = mm_fill_valid && mm_fill_id == pick && beat1_q[pick];
   wire snp_answer = sn_done_go && sn_done_idx == {1'b0, pick};
   wire cmp_answer = tp_cmp_done_go && tp_cmp_done_idx == {1'b0, pick};
-  wire take_pending = grant_pending && gdat && !credit && u_mshr.u_ctl.gnt_ready[pick];
+  wire take_pending = u_mshr.u_ctl.credit_wait[pick];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,11 +60,11 @@
       cmp_age_q    <= 8'd0;
       credit_run_q <= 8'd0;
     end else begin
-      rd_run_q     <= mm_rd_ready ? 8'd0 : rd_run_q + 8'd1;
-      snp_run_q    <= sn_snp_ready ? 8'd0 : snp_run_q + 8'd1;
-      cmp_run_q    <= tp_cmp_ready ? 8'd0 : cmp_run_q + 8'd1;
-      data_run_q   <= dt_ms_ready ? 8'd0 : data_run_q + 8'd1;
-      gntn_run_q   <= tp_gntn_ready ? 8'd0 : gntn_run_q + 8'd1;
+      rd_run_q     <= rd_refused ? rd_run_q + 8'd1 : 8'd0;
+      snp_run_q    <= snp_refused ? snp_run_q + 8'd1 : 8'd0;
+      cmp_run_q    <= cmp_refused ? cmp_run_q + 8'd1 : 8'd0;
+      data_run_q   <= data_refused ? data_run_q + 8'd1 : 8'd0;
+      gntn_run_q   <= gntn_refused ? gntn_run_q + 8'd1 : 8'd0;
       fill_age_q   <= rd_out_q[pick] && !fill_last ? fill_age_q + 8'd1 : 8'd0;
       snp_age_q    <= snp_out_q[pick] && !snp_answer ? snp_age_q + 8'd1 : 8'd0;
       cmp_age_q    <= cmp_out_q[pick] && !cmp_answer ? cmp_age_q + 8'd1 : 8'd0;
@@ -68,15 +73,27 @@
   end
 
   always @(*) begin
-    assume (mm_rd_ready || rd_run_q < RD_READY_BOUND);
-    assume (sn_snp_ready || snp_run_q < SNP_READY_BOUND);
-    assume (tp_cmp_ready || cmp_run_q < CMP_READY_BOUND);
-    assume (dt_ms_ready || data_run_q < DATA_READY_BOUND);
-    assume (tp_gntn_ready || gntn_run_q < GNTN_READY_BOUND);
+    assume (!rd_refused || rd_run_q < RD_READY_BOUND);
+    assume (!snp_refused || snp_run_q < SNP_READY_BOUND);
+    assume (!cmp_refused || cmp_run_q < CMP_READY_BOUND);
+    assume (!data_refused || data_run_q < DATA_READY_BOUND);
+    assume (!gntn_refused || gntn_run_q < GNTN_READY_BOUND);
     assume (!rd_out_q[pick] || fill_age_q < FILL_BOUND || fill_last);
     assume (!snp_out_q[pick] || snp_age_q < SNP_DONE_BOUND || snp_answer);
     assume (!cmp_out_q[pick] || cmp_age_q < CMP_DONE_BOUND || cmp_answer);
     assume (!take_pending || tp_gntd_avail[src] || credit_run_q < CREDIT_BOUND);
+  end
+
+  // A destination that an entry waits on keeps its free credit until the unit takes it, because
+  // T0 takes none of its credits meanwhile. yl2_tagpipe_sva asserts the same.
+  reg [8:0] kept_q;
+  integer d;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kept_q <= 9'd0;
+    else for (d = 0; d < 9; d = d + 1) kept_q[d] <= tp_gntd_avail[d] && ms_gntd_wait[d] && !(ms_gntd_take && ms_gntd_dest == d);
+  end
+  always @(*) begin
+    for (d = 0; d < 9; d = d + 1) if (kept_q[d]) assume (tp_gntd_avail[d]);
   end
 
   // pass counts of the arbiters the chosen entry waits at
@@ -144,6 +161,28 @@
       .advance      (u_mshr.u_ctl.gntn_load),
       .granted      (u_mshr.u_ctl.gntn_grant[pick]),
       .priority_mask(u_mshr.u_ctl.u_gntn_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_rls_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_rls),
+      .advance      (u_mshr.u_ctl.rls_any),
+      .granted      (u_mshr.u_ctl.rls_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_rls_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_retire_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_retire),
+      .advance      (ms_retire_valid),
+      .granted      (u_mshr.u_ctl.retire_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_retire_arb.priority_mask)
   );
 
   // steps of the chosen entry, each pending for a bounded number of cycles
@@ -400,7 +439,7 @@
       .start    (start),
       .pending  (want_rls),
       .finished (!u_mshr.u_ctl.rls_need_q[pick]),
-      .passed   (6'd0),
+      .passed   (u_rls_limit.passed_q),
       .run      (8'd0),
       .elapsed_q(rls_elapsed)
   );
@@ -415,7 +454,7 @@
       .start    (start),
       .pending  (want_retire),
       .finished (!act),
-      .passed   (6'd0),
+      .passed   (u_retire_limit.passed_q),
       .run      (8'd0),
       .elapsed_q(retire_elapsed)
   );
@@ -469,4 +508,22 @@
       credit_run : assert (credit_run_q <= CREDIT_BOUND);
     end
   end
+
+  // the fill stage taking the credit the chosen entry waits for, twice in one wait
+`ifdef CHECK_COVER
+  reg [1:0] steals_q;
+  wire steal = take_pending && tp_gntd_avail[src] && u_mshr.u_ctl.f1_take && ms_gntd_dest == src;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) steals_q <= 2'd0;
+    else if (!take_pending) steals_q <= 2'd0;
+    else if (steal && steals_q != 2'd3) steals_q <= steals_q + 2'd1;
+  end
+
+  always @(*) begin
+    if (check) begin
+      credit_taken_ahead : cover (steal);
+      credit_taken_ahead_twice : cover (steal && steals_q != 2'd0);
+    end
+  end
+`endif
 `endif

@@ -301,6 +301,28 @@ module yl2_mshr_retire_formal (
       .granted      (u_mshr.u_ctl.gntn_grant[pick]),
       .priority_mask(u_mshr.u_ctl.u_gntn_arb.priority_mask)
   );
+
+  yl2_rr_limit_formal u_rls_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_rls),
+      .advance      (u_mshr.u_ctl.rls_any),
+      .granted      (u_mshr.u_ctl.rls_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_rls_arb.priority_mask)
+  );
+
+  yl2_rr_limit_formal u_retire_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .check        (check),
+      .pick         ({1'b0, pick}),
+      .waiting      (want_retire),
+      .advance      (ms_retire_valid),
+      .granted      (u_mshr.u_ctl.retire_grant[pick]),
+      .priority_mask(u_mshr.u_ctl.u_retire_arb.priority_mask)
+  );
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ module yl2_tagpipe_sva #(
     input [ 8:0] tp_gntd_avail,
     input        ms_gntd_take,
     input [ 3:0] ms_gntd_dest,
+    input [ 8:0] ms_gntd_wait,
     input [ 8:0] xb_gntd_credit,
     input [ 8:0] xb_gntn_credit,
     input [ 2:0] gntd_count           [0:8],
@@ -136,9 +137,18 @@ module yl2_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_gntd_take |-> ms_gntd_dest < 9 && tp_gntd_avail[ms_gntd_dest]);
 
+  a_take_not_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take_gntd_t0 |-> !ms_gntd_wait[pick_source_t0]);
+
   genvar dest;
   generate
     for (dest = 0; dest < 9; dest = dest + 1) begin : g_credit
+      // a free credit of a waited destination stays until a miss entry takes it
+      a_wait_keeps_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tp_gntd_avail[dest] && ms_gntd_wait[dest] && !(ms_gntd_take && ms_gntd_dest == dest) |=>
+          tp_gntd_avail[dest]);
       a_data_bound :
       assert property (@(posedge clk) disable iff (!rst_n) gntd_count[dest] <= 3'd4);
       a_dataless_bound :
