@@ -523,6 +523,7 @@
     if (check) begin
       credit_taken_ahead : cover (steal);
       credit_taken_ahead_twice : cover (steal && steals_q != 2'd0);
+      miss_credit_taken_ahead_twice : cover (steal && steals_q != 2'd0 && kind == KIND_ALLOC);
     end
   end
 `endif
