@@ -107,14 +107,22 @@ time and 42 CPU-seconds.
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 38 (33 CPU)
+     - @BOUND@
+   * - ``mshr_retire:live``
+     - an allocated miss entry retires within 3,352 cycles under the
+       environment bounds of Progress of the miss entries below
+     - ``yl2_mshr``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - fails, the credit take has no bound
+     - @LIVE@
    * - ``mshr_retire:limits``
-     - the completion, credit take, array read and dataless grant arbiters
-       each choose another entry at most 32 times while one entry requests
+     - the completion, credit take, array read, dataless grant, release and
+       retirement arbiters each choose another entry at most 32 times while
+       one entry requests
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 22 (17 CPU)
+     - @LIMITS@
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -308,8 +316,9 @@ Retirement bound
 ~~~~~~~~~~~~~~~~
 
 The retirement bound of the miss entries (Retirement bound in the
-microarchitecture document) is proved by the two tasks of
-``dv/formal/mshr_retire.sby``. The harness shares its setup and the instance
+microarchitecture document) is proved by the ``bound`` and ``limits`` tasks
+of ``dv/formal/mshr_retire.sby``, and the ``live`` task of the same file
+proves progress (next section). The harness shares its setup and the instance
 of ``yl2_mshr`` with the miss entry line harness through the include
 ``yl2_mshr_formal_inst.svh``. It follows one miss entry, chosen freely and
 fixed for the trace, and counts the cycles after its last fill beat at the
@@ -318,53 +327,228 @@ fill beats answer only what the unit sent, each fill with two beats.
 Credits, readies and allocations into free entries are free, and sources are
 the numbers 0 to 8. Lines are tied to zero, since no line decides when an
 entry retires. Merges are left out, because from the last fill beat on a
-merge only counts one more requester and an adoption is refused. The maintenance entry is not followed, because it has no fill.
+merge only counts one more requester and an adoption is refused. The
+maintenance entry is not followed, because it has no fill.
 
 The ``bound`` task proves that a retiring entry has counted at most 6
 cycles. The induction of depth 1 closes on helper assertions of three kinds.
-The first tie the chosen entry's read, fill beats and snoop to the harness's
-records of what was sent and answered. The second state design facts: the
-free count, that the maintenance entry never reads, that an entry reads only
-after its snoop, and that an entry whose grant is loaded holds the grant
-register and has its fill. The last is the ranking that gives the bound.
-After the last beat, every counted cycle moves the entry one step on (the
-closing beat leaves the fill stage, the completion is loaded, a credit is
-taken, the grant is loaded, the grant is accepted, or the writeback is
-released), so the count plus the steps left never exceeds 6, which gives the
-bound at retirement. An entry whose grant cannot leave (a read without allocation that did not forward at its
-first beat, or a grant without data and without a credit) never retires and
-is excused from the ranking. Every helper assertion that is a fact of the
-design is asserted for every entry in ``yl2_mshr_formal_sva``, the ranking
-included. The miss entry testbench checks the same 6 cycles on its own
-records. It counts from the cycle after the last fill beat to the cycle before
-retirement and leaves out the same waits, seen at the unit's ports, and the
-same passes, read from the arbiters' request and grant signals. A completion
-counts as waiting from the cycle in which its register is loaded to the cycle
-in which the unit sees its done pulse, as in the proof. Its tests reach at most
-2 counted cycles (``credit_wait`` and ``snoop_heavy``), so the figure of 6
-rests on the proof. With the figure lowered to 1 the testbench fails
-``snoop_heavy``, and with the figure lowered to 5 the induction of the
-``bound`` task no longer closes (``steps_bound_count``). A bounded run by hand
-with the figure at 5 (smtbmc bitwuzla, depth 24, 828 s) found no retirement
-after 6 counted cycles, so whether the bound is reached is not known.
+The first tie the chosen entry's read, fill beats, snoop and completion to
+the harness's records of what was sent and answered. The second state design
+facts: the free count, that the maintenance entry never reads, that an entry
+reads only after its snoop, that its fill beats come in order, and that an
+entry whose grant is loaded holds the grant register and has its fill. The
+last is the ranking that gives the bound. After the last beat, every counted
+cycle moves the entry one step on (the closing beat leaves the fill stage,
+the completion is loaded, a credit is taken, the grant is loaded, the grant
+is accepted, or the writeback is released), so the count plus the steps left
+never exceeds 6, which gives the bound at retirement. An entry whose grant
+cannot leave (a read without allocation that did not forward at its first
+beat, or a grant without data and without a credit) never retires and is
+excused from the ranking. The ``live`` task rules both out. Every helper
+assertion that is a fact of the design is asserted for every entry in
+``yl2_mshr_formal_sva``, the ranking included. The miss entry testbench
+checks the same 6 cycles on its own records. It counts from the cycle after
+the last fill beat to the cycle before retirement and leaves out the same
+waits, seen at the unit's ports, and the same passes, read from the arbiters'
+request and grant signals. A completion counts as waiting from the cycle in
+which its register is loaded to the cycle in which the unit sees its done
+pulse, as in the proof. Its tests reach at most 2 counted cycles
+(``credit_wait`` and ``snoop_heavy``), so the figure of 6 rests on the proof.
+With the figure lowered to 1 the testbench fails ``snoop_heavy``, and with
+the figure lowered to 5 the induction of the ``bound`` task no longer closes
+(``steps_bound_count``). A bounded run by hand with the figure at 5 (smtbmc
+bitwuzla, depth 24, 828 s) found no retirement after 6 counted cycles, so
+whether the bound is reached is not known.
 
-The ``limits`` task proves, for the chosen entry and each round-robin arbiter
-(completion, credit take, array read and dataless grant), that the arbiter
-chooses other entries at most 32 times while the entry keeps requesting. Its
+The ``limits`` task proves, for the chosen entry and each of the six
+round-robin arbiters that the ranking names (completion, credit take, array
+read, dataless grant, release and retirement), that the arbiter chooses other
+entries at most 32 times while the entry keeps requesting. The harness module
+``yl2_rr_limit_formal`` holds the pass count of one arbiter, and its
 induction of depth 1 uses two helper assertions. The priority mask holds
 exactly the bits at and above the pointer, and the passes so far plus the
 number of entries from the pointer to the chosen one never exceed 32.
-Changing the arbiter to keep its last winner first makes the task fail.
+Changing the arbiter to keep its last winner first makes the task fail. The
+release and retirement choices need no handshake, so their arbiters move on
+every grant.
 
 The cover run ``dv/formal/trial/mshr_retire_cover.sby`` (smtbmc bitwuzla,
 depth 14) reaches a retirement of the chosen entry at step 6, one after two
 counted cycles at step 9 and one after three at step 10, so the assumptions
 leave retirement reachable. It took 696 s of wall time (578 CPU-seconds,
-most of it writing the traces), so it is not part of ``make formal``. Before
-the passes were excused, abc bmc3 found a retirement after 25 counted cycles
-at step 32. In that trace an entry was allocated in every cycle and wanted
-its completion at once, and the completion arbiter served each new entry
-ahead of the one whose fill had ended.
+most of it writing the traces) before the release and retirement arbiters
+replaced the lowest-index choices, and it has not been run since. It is not
+part of ``make formal``. Before the passes were excused, abc bmc3 found a
+retirement after 25 counted cycles at step 32. In that trace an entry was
+allocated in every cycle and wanted its completion at once, and the
+completion arbiter served each new entry ahead of the one whose fill had
+ended.
+
+Progress of the miss entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``live`` task follows the chosen entry from its allocation and asserts
+that it retires within 3,352 cycles (``retires_in_time``). The entry's life
+is split into the steps of the table below. The harness counts, per step, the
+cycles in which the step is pending, and the entry is in at least one pending
+step in every cycle until it retires (``entry_progresses``), so its age never
+exceeds the sum of the counts (``age_within_steps``). Steps run side by side,
+so the sum is loose. Each count is bounded by the module
+``yl2_live_wait_formal``, which asserts its own ranking:
+
+- a step that waits at an arbiter counts at most (S + 1) cycles per pass of
+  the arbiter plus the current refusal run of the register behind it, where S
+  is the refusal bound of that register, and the arbiter passes it at most 32
+  times (``yl2_rr_limit_formal``), which gives 33 (S + 1) cycles;
+- a step that waits in an output register counts at most S + 1 cycles;
+- a step that waits for an answer counts at most the answer bound plus one;
+- a step that is over stays over until the entry is allocated again.
+
+.. list-table:: Steps of a miss entry
+   :header-rows: 1
+
+   * - step
+     - pending while
+     - bound (cycles)
+   * - snoop request, snoop register, snoop answer
+     - ``want_snp``, the snoop register holds the entry, the snoop is out
+     - 297, 9, 65
+   * - read request, read register, fill
+     - ``want_rd``, the read register holds the entry, the read is out
+     - 297, 9, 65
+   * - closing beat
+     - the last beat is in the fill stage
+     - 1
+   * - completion request, completion register, completion write
+     - ``want_cmp``, the register holds the entry, the write is queued
+     - 858, 26, 26
+   * - credit take
+     - ``credit_wait`` (grant ready, needs a data credit, holds none)
+     - 1,089
+   * - array read request, array read register
+     - ``want_dreq``, the register holds the entry
+     - 297, 9
+   * - dataless grant request, dataless grant register
+     - ``want_gntn``, the register holds the entry
+     - 231, 7
+   * - release, retirement
+     - ``want_rls``, ``want_retire``
+     - 33, 33
+
+The environment is bound as follows. A refusal run counts the consecutive
+cycles in which an output register is loaded and its ready is low. Bounds
+that the design itself provides are asserted where the last column says, and
+the others are assumptions about the memory, the snoop unit, the write queue
+and the cores.
+
+.. list-table:: Environment bounds of the live task
+   :header-rows: 1
+
+   * - bound
+     - cycles
+     - asserted by
+   * - refusal run of the read register (``mm_rd_ready``)
+     - 8
+     - none
+   * - both fill beats of the entry's read after its AR handshake
+     - 64
+     - none
+   * - refusal run of the snoop register (``sn_snp_ready``)
+     - 8
+     - none
+   * - snoop result of the entry after its handshake
+     - 64
+     - none
+   * - refusal run of the completion register (``tp_cmp_ready``)
+     - 25
+     - none
+   * - completion write of the entry after its handshake
+     - 25
+     - ``cmp_written_in_bound`` (``yl2_mshr_sva``)
+   * - refusal run of the array read register (``dt_ms_ready``)
+     - 8
+     - none
+   * - refusal run of the dataless grant register (``tp_gntn_ready``)
+     - 6
+     - ``gntn_lane_wait`` (``yl2_mshr_sva``)
+   * - no free data credit of the requester while the entry waits for one
+     - 32
+     - none
+   * - a free data credit of a destination in ``ms_gntd_wait`` stays until
+       the unit takes one
+     - not a count
+     - ``a_wait_keeps_credit``, ``a_take_not_waited`` (``yl2_tagpipe_sva``)
+   * - a read without allocation is allocated with a grant with data and the
+       requester's credit, and a grant without data with the credit
+     - not a count
+     - ``a_alloc_uncached_credit``, ``a_alloc_dataless_credit``
+       (``yl2_tagpipe_sva``)
+
+The last assumption is needed because neither of those grants can take a
+credit after allocation. Without it, both never retire.
+
+The task fails. The induction stops at the ranking of the credit take
+(``u_take.wait_ranked``), and the design gives that step no bound. The fill
+stage takes the cycle's one grant credit for another entry's first beat
+ahead of the take arbiter, and an entry whose destination has no free credit
+drops its arbiter request, which clears its pass count and lets the pointer
+move past it. The cover run ``dv/formal/trial/mshr_take_cover.sby`` (smtbmc
+yices, depth 16) shows it at step 7 (``miss_credit_taken_ahead_twice``): an
+allocating miss of core 0 whose fill went to the array waits for a core 0
+credit, and when one is free the fill stage gives it to the first beats of
+two misses of core 0 allocated after it, in consecutive cycles. With the
+ranking of the credit take left open in a run by hand, the only assertion that
+failed was ``age_within_steps``, on the saturated count of that step, so every
+other step bound and ``entry_progresses`` hold by induction.
+
+Round-robin arbiters
+~~~~~~~~~~~~~~~~~~~~
+
+``yl2_rr_arb_sva`` is bound to every instance of ``yl2_rr_arb``. Besides the
+one-hot grant it asserts the pass limit. While a requester keeps its request,
+the arbiter advances past other requesters at most N - 1 times before it
+grants it, with the same two helper assertions as ``yl2_rr_limit_formal``
+(the mask is a suffix, and the passes plus the distance from the pointer
+never exceed N - 1). The library testbench fails it with the arbiter changed
+to keep its last winner first. The limit counts advances, so it bounds a
+requester's wait only where the advance is the cycle in which the winner is
+served and the request is held until then. The uses were read against both
+conditions:
+
+.. list-table:: Uses of ``yl2_rr_arb``
+   :header-rows: 1
+
+   * - instance
+     - advance
+     - how the winner is served, and when a request drops
+   * - ``yl2_cport`` ``u_gnt_arb``, ``u_snp_arb``
+     - the merged channel is valid and no choice is held
+     - the winner is presented and held until the core takes it. A head
+       blocked by the acknowledge window drops its request
+   * - ``yl2_xbar_lane`` ``u_arb``
+     - a first beat is taken
+     - the second beat follows under the lock, without an advance
+   * - ``yl2_tagpipe_slot`` ``u_source_arb``, ``u_core_arb``
+     - T0 picks a new request or an eviction
+     - replays go first without an advance. A source whose requests lack a
+       grant credit drops its request
+   * - ``yl2_mem`` ``u_write_arb``, ``u_store_arb``
+     - an AW is issued, a stored first beat is read
+     - served in the cycle of the advance
+   * - ``yl2_data_ctl`` ``u_lane_arb``, ``u_wb_arb``, ``u_err_arb``
+     - the lane is open, a writeback read starts, every cycle
+     - served in the cycle of the advance, the error grant pops its queue
+   * - ``yl2_iop_gnt`` ``u_gntd_arb``, ``u_gntn_arb``
+     - a first beat leaves, any head is valid
+     - served in the cycle of the advance, the dataless grant pops its head
+   * - ``yl2_mshr_ctl`` snoop, read, completion, array read, dataless grant,
+       release and retirement
+     - the output register is loaded, or on every grant
+     - served in the cycle of the advance
+   * - ``yl2_mshr_ctl`` ``u_take_arb``
+     - ``take_fire``, a take that the fill stage did not claim
+     - the fill stage's take goes first without an advance, and an entry
+       whose destination has no free credit drops its request
 
 Mutant m16
 ~~~~~~~~~~
@@ -428,10 +612,21 @@ Checkers in simulation
    * - ``yl2_mshr_formal_sva``
      - ``yl2_mshr``
      - one entry per line, the free count, a line that missed the CAM held in
-       the next cycle only by the entry allocated meanwhile, the retirement
-       bound with the helper assertions of its proof, and the pass limit of
-       the four round-robin arbiters
+       the next cycle only by the entry allocated meanwhile, and the
+       retirement bound with the helper assertions of its proof
      - miss entry testbench, top-level tests
+   * - ``yl2_rr_arb_sva``
+     - ``yl2_rr_arb``
+     - one-hot grant to a requester, and the pass limit of N - 1 with its
+       helper assertions
+     - library, fabric, lookup, memory and miss entry testbenches, top-level
+       tests
+   * - ``yl2_tagpipe_sva``
+     - ``yl2_tagpipe``
+     - among its other properties, the credits that the live task assumes:
+       allocation credits of reads without allocation and grants without
+       data, and the kept credit of a destination that an entry waits on
+     - lookup testbench, top-level tests
 
 Coverage
 --------
