@@ -1,13 +1,13 @@
 `ifdef CHECK_LIVE
   // environment bounds in cycles
-  localparam RD_READY_BOUND = 8;
+  localparam RD_REFUSAL_BOUND = 8;
   localparam FILL_BOUND = 64;
-  localparam SNP_READY_BOUND = 8;
+  localparam SNP_REFUSAL_BOUND = 8;
   localparam SNP_DONE_BOUND = 64;
-  localparam CMP_READY_BOUND = 25;
+  localparam CMP_REFUSAL_BOUND = 25;
   localparam CMP_DONE_BOUND = 25;
-  localparam DATA_READY_BOUND = 8;
-  localparam GNTN_READY_BOUND = 6;
+  localparam DATA_REFUSAL_BOUND = 8;
+  localparam GNTN_REFUSAL_BOUND = 6;
   localparam CREDIT_BOUND = 32;
 
   wire check = rst_n && !first_cycle;
@@ -36,7 +36,6 @@
   reg [7:0] credit_run_q;
 
   wire snp_need = u_mshr.u_ctl.snp_need_q[pick];
-  wire snp_wait = u_mshr.u_ctl.snp_wait_q[pick];
   wire gnt_done = u_mshr.u_ctl.gnt_done_q[pick];
   wire rd_refused = u_mshr.u_ctl.rd_valid_q && !mm_rd_ready;
   wire snp_refused = ms_snp_valid && !sn_snp_ready;
@@ -72,12 +71,15 @@
     end
   end
 
+  // The memory, the snoop unit, the write queue, the data array, the dataless grant lane and the
+  // cores answer within these bounds. The unit holds none of them, and the lookup pipeline
+  // asserts the dataless lane's and the completion write's.
   always @(*) begin
-    assume (!rd_refused || rd_run_q < RD_READY_BOUND);
-    assume (!snp_refused || snp_run_q < SNP_READY_BOUND);
-    assume (!cmp_refused || cmp_run_q < CMP_READY_BOUND);
-    assume (!data_refused || data_run_q < DATA_READY_BOUND);
-    assume (!gntn_refused || gntn_run_q < GNTN_READY_BOUND);
+    assume (!rd_refused || rd_run_q < RD_REFUSAL_BOUND);
+    assume (!snp_refused || snp_run_q < SNP_REFUSAL_BOUND);
+    assume (!cmp_refused || cmp_run_q < CMP_REFUSAL_BOUND);
+    assume (!data_refused || data_run_q < DATA_REFUSAL_BOUND);
+    assume (!gntn_refused || gntn_run_q < GNTN_REFUSAL_BOUND);
     assume (!rd_out_q[pick] || fill_age_q < FILL_BOUND || fill_last);
     assume (!snp_out_q[pick] || snp_age_q < SNP_DONE_BOUND || snp_answer);
     assume (!cmp_out_q[pick] || cmp_age_q < CMP_DONE_BOUND || cmp_answer);
@@ -90,7 +92,9 @@
   integer d;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) kept_q <= 9'd0;
-    else for (d = 0; d < 9; d = d + 1) kept_q[d] <= tp_gntd_avail[d] && ms_gntd_wait[d] && !(ms_gntd_take && ms_gntd_dest == d);
+    else
+      for (d = 0; d < 9; d = d + 1)
+        kept_q[d] <= tp_gntd_avail[d] && ms_gntd_wait[d] && !(ms_gntd_take && ms_gntd_dest == d);
   end
   always @(*) begin
     for (d = 0; d < 9; d = d + 1) if (kept_q[d]) assume (tp_gntd_avail[d]);
@@ -205,7 +209,7 @@
   wire [11:0] retire_elapsed;
 
   yl2_live_wait_formal #(
-      .STALL(SNP_READY_BOUND),
+      .STALL(SNP_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_snp_req (
       .clk      (clk),
@@ -220,7 +224,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(SNP_READY_BOUND),
+      .STALL(SNP_REFUSAL_BOUND),
       .LIMIT(0)
   ) u_snp_held (
       .clk      (clk),
@@ -250,7 +254,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(RD_READY_BOUND),
+      .STALL(RD_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_rd_req (
       .clk      (clk),
@@ -265,7 +269,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(RD_READY_BOUND),
+      .STALL(RD_REFUSAL_BOUND),
       .LIMIT(0)
   ) u_rd_held (
       .clk      (clk),
@@ -310,7 +314,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(CMP_READY_BOUND),
+      .STALL(CMP_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_cmp_req (
       .clk      (clk),
@@ -325,7 +329,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(CMP_READY_BOUND),
+      .STALL(CMP_REFUSAL_BOUND),
       .LIMIT(0)
   ) u_cmp_held (
       .clk      (clk),
@@ -370,7 +374,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(DATA_READY_BOUND),
+      .STALL(DATA_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_dreq_req (
       .clk      (clk),
@@ -385,7 +389,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(DATA_READY_BOUND),
+      .STALL(DATA_REFUSAL_BOUND),
       .LIMIT(0)
   ) u_dreq_held (
       .clk      (clk),
@@ -400,7 +404,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(GNTN_READY_BOUND),
+      .STALL(GNTN_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_gntn_req (
       .clk      (clk),
@@ -415,7 +419,7 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(GNTN_READY_BOUND),
+      .STALL(GNTN_REFUSAL_BOUND),
       .LIMIT(0)
   ) u_gntn_held (
       .clk      (clk),
@@ -461,11 +465,11 @@
 
   // the sum of the step bounds, (STALL + 1) * LIMIT + STALL + 1 each
   localparam ARB_WAIT = 33;
-  localparam LIVE_BOUND = (SNP_READY_BOUND + 1) * (ARB_WAIT + 1) + SNP_DONE_BOUND + 1 +
-      (RD_READY_BOUND + 1) * (ARB_WAIT + 1) + FILL_BOUND + 1 + 1 +
-      (CMP_READY_BOUND + 1) * (ARB_WAIT + 1) + CMP_DONE_BOUND + 1 +
-      (CREDIT_BOUND + 1) * ARB_WAIT + (DATA_READY_BOUND + 1) * (ARB_WAIT + 1) +
-      (GNTN_READY_BOUND + 1) * (ARB_WAIT + 1) + 2 * ARB_WAIT;
+  localparam LIVE_BOUND = (SNP_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + SNP_DONE_BOUND + 1 +
+      (RD_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + FILL_BOUND + 1 + 1 +
+      (CMP_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + CMP_DONE_BOUND + 1 +
+      (CREDIT_BOUND + 1) * ARB_WAIT + (DATA_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) +
+      (GNTN_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + 2 * ARB_WAIT;
 
   wire [16:0] elapsed_sum = snp_req_elapsed + snp_held_elapsed + snp_out_elapsed + rd_req_elapsed +
       rd_held_elapsed + fill_elapsed + close_elapsed + cmp_req_elapsed + cmp_held_elapsed +
@@ -500,11 +504,11 @@
       fill_in_time : assert (fill_age_q <= FILL_BOUND);
       snoop_in_time : assert (snp_age_q <= SNP_DONE_BOUND);
       completion_in_time : assert (cmp_age_q <= CMP_DONE_BOUND);
-      read_ready_run : assert (rd_run_q <= RD_READY_BOUND);
-      snoop_ready_run : assert (snp_run_q <= SNP_READY_BOUND);
-      completion_ready_run : assert (cmp_run_q <= CMP_READY_BOUND);
-      data_ready_run : assert (data_run_q <= DATA_READY_BOUND);
-      dataless_ready_run : assert (gntn_run_q <= GNTN_READY_BOUND);
+      read_refusal_run : assert (rd_run_q <= RD_REFUSAL_BOUND);
+      snoop_refusal_run : assert (snp_run_q <= SNP_REFUSAL_BOUND);
+      completion_refusal_run : assert (cmp_run_q <= CMP_REFUSAL_BOUND);
+      data_refusal_run : assert (data_run_q <= DATA_REFUSAL_BOUND);
+      dataless_refusal_run : assert (gntn_run_q <= GNTN_REFUSAL_BOUND);
       credit_run : assert (credit_run_q <= CREDIT_BOUND);
     end
   end

@@ -38,6 +38,7 @@ module yl2_mshr_retire_formal (
   localparam [1:0] KIND_ALLOC = 2'd0;
   localparam [1:0] KIND_NOALLOC = 2'd1;
   localparam [1:0] KIND_TRANS = 2'd2;
+  localparam [1:0] KIND_MAINT = 2'd3;
   localparam RETIRE_BOUND = 6;
 
   // lines play no part in retirement
@@ -202,7 +203,7 @@ module yl2_mshr_retire_formal (
 
       // grants, snoops and completions of the chosen entry
       source_in_range : assert (!act || src <= 4'd8);
-      miss_kind : assert (!act || kind != 2'd3);
+      miss_kind : assert (!act || kind != KIND_MAINT);
       noalloc_no_completion : assert (!act || kind != KIND_NOALLOC || !cmp_need);
       busy_in_register : assert (!act || !busy || (credit && u_mshr.u_ctl.gnt_q[pick] &&
                                  !u_mshr.u_ctl.gnt_done_q[pick] && kind != KIND_NOALLOC &&
@@ -216,7 +217,8 @@ module yl2_mshr_retire_formal (
       snoop_waits : assert (!act || !u_mshr.u_ctl.snp_wait_q[pick] || snp_held || snp_out_q[pick]);
       dreq_register : assert (!dreq_holds || (act && busy && gdat));
       gntn_register : assert (!gntn_holds || (act && busy && !gdat));
-      completion_in_register : assert (!cmp_held || (act && cmp_need && cmp_sent && !cmp_done && !cmp_out_q[pick]));
+      completion_in_register : assert (!cmp_held || (act && cmp_need && cmp_sent && !cmp_done &&
+                                                    !cmp_out_q[pick]));
       completion_out : assert (!cmp_out_q[pick] || (act && cmp_need && cmp_sent && !cmp_done));
       completion_waits : assert (!act || !cmp_sent || cmp_done || cmp_held || cmp_out_q[pick]);
       completion_needed : assert (!act || cmp_need || (!cmp_sent && !cmp_done));

@@ -75,6 +75,7 @@ module yl2_mshr_formal_sva (
   localparam logic [1:0] KIND_ALLOC = 2'd0;
   localparam logic [1:0] KIND_NOALLOC = 2'd1;
   localparam logic [1:0] KIND_TRANS = 2'd2;
+  localparam logic [1:0] KIND_MAINT = 2'd3;
   localparam int RETIRE_BOUND = 6;
 
   // lines joined from the two slices of the line fields
@@ -221,7 +222,7 @@ module yl2_mshr_formal_sva (
     source_in_range :
     assert property (act_q[e] |-> ent_src[e] <= 4'd8);
     miss_kind :
-    assert property (act_q[e] |-> ent_kind[e] != 2'd3);
+    assert property (act_q[e] |-> ent_kind[e] != KIND_MAINT);
     filled_in_order :
     assert property (act_q[e] && fill1_q[e] |-> fill0_q[e]);
     completion_needed :
