@@ -17,11 +17,12 @@ I/O read order and I/O grant harnesses read the design through the file list
 ``rtl/yl2.f``, so a unit split into sub-units needs no change to their
 scripts.
 
-The times in the table are wall times of one ``make formal`` run on a shared
-eight-core machine with a load average of 23 to 28, beside the m16
-equivalence run. That run took 1,750 s of wall time for 21 proofs, against an aim of five minutes on two cores, so the
-aim is missed by the 17 crossbar tasks. The I/O write order proof uses
-bitwuzla because yices did not finish its induction step within 900 s.
+The times in the table are wall times of one run of every proof with
+``JOBS=2 dv/formal/run.sh`` on a shared eight-core machine at a load average
+of 19 to 30. The run took 1,179 s of wall time for 25 proofs, against an aim
+of five minutes on two cores, so the aim is missed, mostly by the 17 crossbar
+tasks. The I/O write order proof uses bitwuzla because yices did not finish
+its induction step within 900 s.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -32,18 +33,10 @@ combinational blocks, so an assertion holds in the step it describes. Every
 helper assertion is a fact of the design and is also asserted in the bound
 checker, except where it only ties the harness's own records to the unit.
 
-The times of the ``mshr_unique``, ``iop_read_order`` and ``iop_gnt`` rows were
-measured with ``PROOFS=... dv/formal/run.sh`` and one proof at a time, at a
-load average of 19 to 21. Their processor time, yosys included, is given in
-parentheses: 113 CPU-seconds for the three together. A later ``make formal``
-run with two proofs at once, at a load average of 23 to 26, passed all 22
-proofs in 1,310 s of wall time and 860 CPU-seconds (674 user, 185 system).
-The two ``mshr_retire`` tasks were added after that run. With the bound at 6
-counted cycles they were measured with ``PROOFS='^mshr_retire' JOBS=2
-dv/formal/run.sh`` at a load average of 12 to 15, in 38 s of wall time and
-52 CPU-seconds for the pair. ``mshr_unique``, which shares their harness
-setup, passed after them with ``PROOFS='^mshr_unique' JOBS=1`` in 60 s of wall
-time and 42 CPU-seconds.
+The three ``mshr_retire`` tasks were run again on their own afterwards with
+``PROOFS='mshr_retire' JOBS=2 dv/formal/run.sh``, at a load average of about
+32, with the same results in 101 s (``bound``), 96 s (``live``) and 50 s
+(``limits``) of wall time.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -60,61 +53,61 @@ time and 42 CPU-seconds.
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
-     - 129 to 256 each
+     - 111 to 158 each
    * - ``xbar_credit:request_io``
      - request credits of the I/O port are neither lost nor duplicated
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_iop_issue``, ``yl2_credit``
      - abc pdr
      - complete
-     - 233
+     - 148
    * - ``xbar_credit:response_core0`` to ``response_core7``
      - snoop, grant-with-data and grant credits of each core are neither lost
        nor duplicated, one task per core
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
-     - 84 to 114 each
+     - 38 to 48 each
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
-     - 31
+     - 16
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc bitwuzla, k-induction of depth 3
      - complete
-     - 183
+     - 107
    * - ``iop_read_order``
      - R beats answer the oldest open read of their ID
      - ``yl2_iop_rd``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 85 (48 CPU)
+     - 144
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 116 (49 CPU)
+     - 118
    * - ``mshr_retire:bound``
      - a miss entry retires within 6 counted cycles of its last fill beat
        (Retirement bound below)
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - @BOUND@
+     - 118
    * - ``mshr_retire:live``
      - an allocated miss entry retires within 3,352 cycles under the
        environment bounds of Progress of the miss entries below
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - fails, the credit take has no bound
-     - @LIVE@
+     - 119
    * - ``mshr_retire:limits``
      - the completion, credit take, array read, dataless grant, release and
        retirement arbiters each choose another entry at most 32 times while
@@ -122,7 +115,7 @@ time and 42 CPU-seconds.
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - @LIMITS@
+     - 85
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -130,7 +123,7 @@ time and 42 CPU-seconds.
      - ``yl2_iop_gnt``, ``yl2_fifo``, ``yl2_rr_arb``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 25 (16 CPU)
+     - 35
 
 Credits
 ~~~~~~~
@@ -485,7 +478,10 @@ and the cores.
        (``yl2_tagpipe_sva``)
 
 The last assumption is needed because neither of those grants can take a
-credit after allocation. Without it, both never retire.
+credit after allocation. Without it, both never retire. The step counts and
+the two helper assertions that follow from that assumption
+(``dataless_grant_credit``, ``noalloc_grant_forwarded``) belong to the
+harness and are not asserted in ``yl2_mshr_formal_sva``.
 
 The task fails. The induction stops at the ranking of the credit take
 (``u_take.wait_ranked``), and the design gives that step no bound. The fill
