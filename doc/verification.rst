@@ -563,7 +563,10 @@ depth 5 and, when that takes longer than 120 s (the partition of
 ``ms_set_ways_t2``, a lookup over every entry), by abc pdr. The script fails
 unless eqy proves every partition. On the miss entries split into their
 sub-units it proved all 5,616 partitions in 1,419 s of wall time with two
-jobs on a loaded machine, so it is not part of ``make formal``.
+jobs on a loaded machine, so it is not part of ``make formal``. That proof was
+made before the release choice became a round-robin arbiter. The line that
+m16 changes no longer exists in ``yl2_mshr_ctl``, so the row no longer
+applies.
 
 Checkers in simulation
 ~~~~~~~~~~~~~~~~~~~~~~
