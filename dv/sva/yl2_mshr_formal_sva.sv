@@ -122,6 +122,10 @@ module yl2_mshr_formal_sva (
   free_count_matches :
   assert property (free_q == free_entries);
 
+  // a first beat holds a fill buffer credit of the memory master until its second beat has passed
+  first_beats_in_five :
+  assert property (not ((mm_fill_valid && !mm_fill_beat) [* 5]));
+
   maintenance_reads_nothing :
   assert property (!rd_need_q[N-1]);
 

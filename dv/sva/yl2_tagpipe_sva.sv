@@ -42,6 +42,7 @@ module yl2_tagpipe_sva #(
     input        tp_alloc_gnt_t3,
     input        tp_alloc_gnt_data_t3,
     input        tp_alloc_credit_t3,
+    input [ 3:0] tp_alloc_src_t3,
     input        tp_merge_valid_t3,
     input        t3_cam_hit,
     input        t3_cam_mergeable,
@@ -136,6 +137,12 @@ module yl2_tagpipe_sva #(
   a_mshr_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_gntd_take |-> ms_gntd_dest < 9 && tp_gntd_avail[ms_gntd_dest]);
+
+  // a grant that still needs a data credit was chosen at T0 before its destination was waited on
+  a_alloc_not_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 && !tp_alloc_credit_t3 |->
+      !$past(ms_gntd_wait[tp_alloc_src_t3], 3));
 
   a_take_not_waited :
   assert property (@(posedge clk) disable iff (!rst_n)
