@@ -139,10 +139,23 @@ module yl2_tagpipe_sva #(
       ms_gntd_take |-> ms_gntd_dest < 9 && tp_gntd_avail[ms_gntd_dest]);
 
   // a grant that still needs a data credit was chosen at T0 before its destination was waited on
+  logic [8:0] wait_q[3];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q[0] <= '0;
+      wait_q[1] <= '0;
+      wait_q[2] <= '0;
+    end else begin
+      wait_q[0] <= ms_gntd_wait;
+      wait_q[1] <= wait_q[0];
+      wait_q[2] <= wait_q[1];
+    end
+  end
+
   a_alloc_not_waited :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 && !tp_alloc_credit_t3 |->
-      !$past(ms_gntd_wait[tp_alloc_src_t3], 3));
+      tp_alloc_src_t3 < 4'd9 && !wait_q[2][tp_alloc_src_t3]);
 
   a_take_not_waited :
   assert property (@(posedge clk) disable iff (!rst_n)
