@@ -33,10 +33,12 @@ combinational blocks, so an assertion holds in the step it describes. Every
 helper assertion is a fact of the design and is also asserted in the bound
 checker, except where it only ties the harness's own records to the unit.
 
-The three ``mshr_retire`` tasks were run again on their own afterwards with
-``PROOFS='mshr_retire' JOBS=2 dv/formal/run.sh``, at a load average of about
-32, with the same results in 101 s (``bound``), 96 s (``live``) and 50 s
-(``limits``) of wall time.
+That run was made before the credit take of the ``live`` task had its
+ranking, when the task failed in 119 s. With the ranking it runs to the time
+limit, which adds about 480 s of one job. The three ``mshr_retire`` tasks
+were run again on their own afterwards with ``PROOFS='mshr_retire' JOBS=2
+dv/formal/run.sh``, and their times in the table come from that run
+(@RETIRE_LOAD@).
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -102,12 +104,12 @@ The three ``mshr_retire`` tasks were run again on their own afterwards with
      - complete
      - 118
    * - ``mshr_retire:live``
-     - an allocated miss entry retires within 3,352 cycles under the
+     - an allocated miss entry retires within 9,193 cycles under the
        environment bounds of Progress of the miss entries below
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
-     - fails, the credit take has no bound
-     - 119
+     - fails, undecided at the time limit
+     - 600
    * - ``mshr_retire:limits``
      - the completion, credit take, array read, dataless grant, release and
        retirement arbiters each choose another entry at most 32 times while
@@ -381,13 +383,14 @@ Progress of the miss entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``live`` task follows the chosen entry from its allocation and asserts
-that it retires within 3,352 cycles (``retires_in_time``). The entry's life
+that it retires within 9,193 cycles (``retires_in_time``). The entry's life
 is split into the steps of the table below. The harness counts, per step, the
 cycles in which the step is pending, and the entry is in at least one pending
 step in every cycle until it retires (``entry_progresses``), so its age never
 exceeds the sum of the counts (``age_within_steps``). Steps run side by side,
-so the sum is loose. Each count is bounded by the module
-``yl2_live_wait_formal``, which asserts its own ranking:
+so the sum is loose. Each count other than that of the credit take is
+bounded by the module ``yl2_live_wait_formal``, which asserts its own
+ranking:
 
 - a step that waits at an arbiter counts at most (S + 1) cycles per pass of
   the arbiter plus the current refusal run of the register behind it, where S
@@ -417,7 +420,7 @@ so the sum is loose. Each count is bounded by the module
      - 858, 26, 26
    * - credit take
      - ``credit_wait`` (grant ready, needs a data credit, holds none)
-     - 1,089
+     - 6,930
    * - array read request, array read register
      - ``want_dreq``, the register holds the entry
      - 297, 9
@@ -471,6 +474,14 @@ and the cores.
        the unit takes one
      - not a count
      - ``a_wait_keeps_credit``, ``a_take_not_waited`` (``yl2_tagpipe_sva``)
+   * - an allocation that needs a data credit names a destination that was
+       not in ``ms_gntd_wait`` three cycles earlier, at its T0
+     - 3
+     - ``a_alloc_not_waited`` (``yl2_tagpipe_sva``)
+   * - first fill beats at the unit's port in consecutive cycles, because each
+       holds one of the four fill buffer credits of ``yl2_mem``
+     - 4
+     - ``first_beats_in_five`` (``yl2_mshr_formal_sva``)
    * - a read without allocation is allocated with a grant with data and the
        requester's credit, and a grant without data with the credit
      - not a count
@@ -483,19 +494,37 @@ the two helper assertions that follow from that assumption
 (``dataless_grant_credit``, ``noalloc_grant_forwarded``) belong to the
 harness and are not asserted in ``yl2_mshr_formal_sva``.
 
-The task fails. The induction stops at the ranking of the credit take
-(``u_take.wait_ranked``), and the design gives that step no bound. The fill
-stage takes the cycle's one grant credit for another entry's first beat
-ahead of the take arbiter, and an entry whose destination has no free credit
-drops its arbiter request, which clears its pass count and lets the pointer
-move past it. The cover run ``dv/formal/trial/mshr_take_cover.sby`` (smtbmc
-yices, depth 16) shows it at step 7 (``miss_credit_taken_ahead_twice``): an
-allocating miss of core 0 whose fill went to the array waits for a core 0
-credit, and when one is free the fill stage gives it to the first beats of
-two misses of core 0 allocated after it, in consecutive cycles. With the
-ranking of the credit take left open in a run by hand, the only assertion that
-failed was ``age_within_steps``, on the saturated count of that step, so every
-other step bound and ``entry_progresses`` hold by induction.
+The credit take has its own ranking, because the arbiter's pass count is
+cleared whenever the destination has no free credit, and the fill stage
+takes the cycle's one credit ahead of the arbiter. While the entry waits, T0
+takes none of its destination's credits and chooses no request that needs
+one, so the destination's credits go to the other entries that already need
+one (at most 31) and to at most 3 allocated by lookups that were past T0 when
+the wait began (``credits_to_others``, ``late_allocations``). Each credit
+taken by another entry starts an episode. In an episode the credit is free
+after at most 32 cycles and then stays free (``episode_credit_kept``), and
+every later cycle is a pass of the take arbiter or one of at most four cycles
+in a row in which the fill stage takes a credit. An episode therefore lasts at
+most 32 + 5 x 32 + 5 cycles (``episode_ranked``), and the wait at most 35
+episodes of 198 cycles (``take_ranked``). The fill stage's runs are tied to
+the first beats at the port through the harness's records of every read
+(``gen_read``), so a second beat is never taken for a first.
+
+The task does not finish. With bitwuzla the induction step was still running
+at the 600 s limit of ``make formal``, so the proof fails as undecided, and
+runs by hand with yices and with abc pdr did not finish within 900 s either.
+Before the credit take had its ranking, the induction failed at that step
+within a minute, and with the step's rank left open by hand the only
+assertion that failed was ``age_within_steps``, on the saturated count of
+that step. Every other step bound and ``entry_progresses`` held by induction
+then, so the credit take is the step whose proof is open.
+
+The cover run ``dv/formal/trial/mshr_take_cover.sby`` (smtbmc yices, depth
+16, about a minute) reaches, at step 7, two cycles in a row in which the fill
+stage gives a free core 0 credit to the first beats of two other misses of
+core 0 while an allocating miss of core 0 waits for one
+(``miss_credit_taken_ahead_twice``). Both were allocated before the wait
+began, so the trace stays within the count above.
 
 Round-robin arbiters
 ~~~~~~~~~~~~~~~~~~~~

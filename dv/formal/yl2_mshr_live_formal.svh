@@ -189,6 +189,157 @@
       .priority_mask(u_mshr.u_ctl.u_retire_arb.priority_mask)
   );
 
+  // Credit take of the chosen entry. Once it waits, T0 takes no credit of its destination and
+  // chooses no new request that needs one, so the destination's credits go to the other entries
+  // that already need one and to at most three allocated by lookups past T0. Each credit taken by
+  // another entry starts a new episode, in which the credit is free after at most CREDIT_BOUND
+  // cycles and the take arbiter passes the entry at most 32 times, each pass after at most four
+  // cycles in which the fill stage takes the credit.
+  localparam FIRST_RUN_BOUND = 4;
+  localparam TAKE_EPISODE = CREDIT_BOUND + 5 * 32 + 6;
+  localparam TAKE_BOUND = 35 * TAKE_EPISODE;
+
+  // An allocation that needs a data credit was chosen at T0 three cycles earlier, which waits for
+  // its destination to be free of waiting entries. yl2_tagpipe_sva asserts the same.
+  reg [8:0] wait_h1_q;
+  reg [8:0] wait_h2_q;
+  reg [8:0] wait_h3_q;
+  always @(*) begin
+    if (tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 && !tp_alloc_credit_t3)
+      assume (!wait_h3_q[tp_alloc_src_t3]);
+  end
+
+  // A first beat holds one of the four fill buffer credits of the memory master until its second
+  // beat has passed, so no five cycles in a row carry first beats. yl2_mshr_formal_sva asserts it.
+  wire port_first = mm_fill_valid && !fill_beat;
+  wire f1_first_beat = u_mshr.u_ctl.f1_valid_q && !u_mshr.u_ctl.f1_beat_q;
+  reg [2:0] port_run_q;
+  reg [2:0] f1_run_q;
+  always @(*) assume (!port_first || port_run_q < FIRST_RUN_BOUND);
+
+  wire [5:0] taker = u_mshr.u_ctl.f1_take ? {1'b0, u_mshr.u_ctl.f1_id_q} : u_mshr.u_ctl.take_gidx;
+  wire other_take = take_pending && ms_gntd_take && ms_gntd_dest == src && taker != {1'b0, pick};
+  wire late_alloc = take_pending && tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 &&
+      !tp_alloc_credit_t3 && tp_alloc_src_t3 == src;
+  wire credit_free = tp_gntd_avail[src];
+
+  // other entries that can still take a credit of the destination
+  reg [5:0] needers;
+  integer n;
+  always @(*) begin
+    needers = 6'd0;
+    for (n = 0; n < 32; n = n + 1) begin
+      if (n != pick && u_mshr.act_q[n] && u_mshr.u_ctl.gnt_q[n] && u_mshr.u_ctl.ent_gdat[n] &&
+          !u_mshr.u_ctl.credit_q[n] && !u_mshr.u_ctl.gnt_done_q[n] && u_mshr.u_gnt.ent_src[n] == src)
+        needers = needers + 6'd1;
+    end
+  end
+
+  reg [13:0] take_elapsed;
+  reg [5:0] taken_q;
+  reg [2:0] late_q;
+  reg [9:0] episode_q;
+  reg [7:0] low_q;
+  reg high_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_h1_q      <= 9'd0;
+      wait_h2_q      <= 9'd0;
+      wait_h3_q      <= 9'd0;
+      port_run_q     <= 3'd0;
+      f1_run_q       <= 3'd0;
+      take_elapsed   <= 14'd0;
+      taken_q        <= 6'd0;
+      late_q         <= 3'd0;
+      episode_q      <= 10'd0;
+      low_q          <= 8'd0;
+      high_seen_q    <= 1'b0;
+    end else begin
+      wait_h1_q  <= ms_gntd_wait;
+      wait_h2_q  <= wait_h1_q;
+      wait_h3_q  <= wait_h2_q;
+      port_run_q <= port_first ? port_run_q + 3'd1 : 3'd0;
+      f1_run_q   <= f1_first_beat ? f1_run_q + 3'd1 : 3'd0;
+      if (start) begin
+        take_elapsed <= 14'd0;
+        taken_q      <= 6'd0;
+        late_q       <= 3'd0;
+        episode_q    <= 10'd0;
+        low_q        <= 8'd0;
+        high_seen_q  <= 1'b0;
+      end else if (take_pending) begin
+        if (take_elapsed != 14'h3fff) take_elapsed <= take_elapsed + 14'd1;
+        if (late_alloc) late_q <= late_q + 3'd1;
+        if (other_take) begin
+          taken_q     <= taken_q + 6'd1;
+          episode_q   <= 10'd0;
+          low_q       <= 8'd0;
+          high_seen_q <= 1'b0;
+        end else begin
+          if (episode_q != 10'h3ff) episode_q <= episode_q + 10'd1;
+          if (!credit_free) low_q <= low_q + 8'd1;
+          high_seen_q <= high_seen_q || credit_free;
+        end
+      end else begin
+        taken_q     <= 6'd0;
+        late_q      <= 3'd0;
+        episode_q   <= 10'd0;
+        low_q       <= 8'd0;
+        high_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  wire [15:0] take_rank = TAKE_EPISODE * {10'd0, taken_q} + {6'd0, episode_q};
+  wire [11:0] episode_rank = {4'd0, low_q} + 12'd5 * {6'd0, u_take_limit.passed_q} + {9'd0, f1_run_q};
+
+  always @(*) begin
+    if (check) begin
+      take_within_bound : assert (take_elapsed <= TAKE_BOUND);
+      take_once : assert (take_pending || credit || gnt_done || take_elapsed == 14'd0);
+      take_ranked : assert (!take_pending || {2'b00, take_elapsed} <= take_rank);
+      episode_ranked : assert (!take_pending || {2'b00, episode_q} <= episode_rank);
+      episode_low : assert (!take_pending || high_seen_q || (episode_q == {2'b00, low_q} && low_q == credit_run_q));
+      episode_credit_kept : assert (!take_pending || !high_seen_q || credit_free);
+      episode_low_bound : assert (low_q <= CREDIT_BOUND);
+      credits_to_others : assert (!take_pending || {1'b0, taken_q} + {1'b0, needers} <= 7'd31 + {4'd0, late_q});
+      late_allocations : assert (!take_pending || (late_q <= 3'd3 && {11'd0, late_q} <= take_elapsed));
+      waited_one : assert (!take_pending || take_elapsed < 14'd1 || wait_h1_q[src]);
+      waited_two : assert (!take_pending || take_elapsed < 14'd2 || wait_h2_q[src]);
+      waited_three : assert (!take_pending || take_elapsed < 14'd3 || wait_h3_q[src]);
+      first_run_delayed : assert (port_run_q == (f1_first_beat ? f1_run_q + 3'd1 : 3'd0));
+      first_run_bound : assert (port_run_q <= FIRST_RUN_BOUND && f1_run_q <= FIRST_RUN_BOUND);
+      maintenance_kind : assert (!u_mshr.act_q[32] || u_mshr.u_ctl.ent_kind[32] == KIND_MAINT);
+    end
+  end
+
+  // fill beats of every read against the harness records
+  genvar r;
+  for (r = 0; r < 32; r = r + 1) begin : gen_read
+    wire f1_here = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_id_q == r;
+    wire rd_here = u_mshr.u_ctl.rd_valid_q && u_mshr.u_ctl.rd_id_q == r;
+    wire live = u_mshr.act_q[r] && (u_mshr.u_ctl.ent_kind[r] == KIND_ALLOC || u_mshr.u_ctl.ent_kind[r] == KIND_NOALLOC);
+    wire need = u_mshr.u_ctl.rd_need_q[r];
+    wire got0 = u_mshr.u_ctl.fill0_q[r];
+    wire got1 = u_mshr.u_ctl.fill1_q[r];
+
+    always @(*) begin
+      if (check) begin
+        beat_after_read : assert (!beat1_q[r] || rd_out_q[r]);
+        read_out_live : assert (!rd_out_q[r] || (live && !need && !got1 && !rd_here));
+        second_beat_ready : assert (!rd_out_q[r] || !beat1_q[r] || got0 || (f1_here && !u_mshr.u_ctl.f1_beat_q));
+        first_beat_ready : assert (!rd_out_q[r] || beat1_q[r] || (!got0 && !f1_here));
+        fill_stage_live : assert (!f1_here || (live && !need && !got1 && !rd_here &&
+                                  (u_mshr.u_ctl.f1_beat_q ? got0 && !rd_out_q[r] :
+                                   !got0 && rd_out_q[r] && beat1_q[r])));
+        read_register_live : assert (!rd_here || (live && !need && !got0 && !got1 && !rd_out_q[r]));
+        read_need_fresh : assert (!u_mshr.act_q[r] || !need || (live && !got0 && !got1 && !rd_out_q[r]));
+        fill_ordered : assert (!u_mshr.act_q[r] || !got1 || got0);
+      end
+    end
+  end
+
   // steps of the chosen entry, each pending for a bounded number of cycles
   wire [11:0] snp_req_elapsed;
   wire [11:0] snp_held_elapsed;
@@ -200,7 +351,6 @@
   wire [11:0] cmp_req_elapsed;
   wire [11:0] cmp_held_elapsed;
   wire [11:0] cmp_out_elapsed;
-  wire [11:0] take_elapsed;
   wire [11:0] dreq_req_elapsed;
   wire [11:0] dreq_held_elapsed;
   wire [11:0] gntn_req_elapsed;
@@ -359,21 +509,6 @@
   );
 
   yl2_live_wait_formal #(
-      .STALL(CREDIT_BOUND),
-      .LIMIT(32)
-  ) u_take (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .check    (check),
-      .start    (start),
-      .pending  (take_pending),
-      .finished (credit || gnt_done),
-      .passed   (u_take_limit.passed_q),
-      .run      (credit_run_q),
-      .elapsed_q(take_elapsed)
-  );
-
-  yl2_live_wait_formal #(
       .STALL(DATA_REFUSAL_BOUND),
       .LIMIT(32)
   ) u_dreq_req (
@@ -468,7 +603,7 @@
   localparam LIVE_BOUND = (SNP_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + SNP_DONE_BOUND + 1 +
       (RD_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + FILL_BOUND + 1 + 1 +
       (CMP_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + CMP_DONE_BOUND + 1 +
-      (CREDIT_BOUND + 1) * ARB_WAIT + (DATA_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) +
+      TAKE_BOUND + (DATA_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) +
       (GNTN_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + 2 * ARB_WAIT;
 
   wire [16:0] elapsed_sum = snp_req_elapsed + snp_held_elapsed + snp_out_elapsed + rd_req_elapsed +
