@@ -504,9 +504,9 @@ the wait began (``credits_to_others``, ``late_allocations``). Each credit
 taken by another entry starts an episode. In an episode the credit is free
 after at most 32 cycles and then stays free (``episode_credit_kept``), and
 every later cycle is a pass of the take arbiter or one of at most four cycles
-in a row in which the fill stage takes a credit. An episode therefore lasts at
-most 32 + 5 x 32 + 5 cycles (``episode_ranked``), and the wait at most 35
-episodes of 198 cycles (``take_ranked``). The fill stage's runs are tied to
+in a row in which the fill stage takes a credit. An episode therefore lasts fewer
+than 198 cycles (``episode_ranked``), and the wait at most 35 episodes
+(``take_ranked``). The fill stage's runs are tied to
 the first beats at the port through the harness's records of every read
 (``gen_read``), so a second beat is never taken for a first.
 
@@ -520,11 +520,11 @@ that step. Every other step bound and ``entry_progresses`` held by induction
 then, so the credit take is the step whose proof is open.
 
 The cover run ``dv/formal/trial/mshr_take_cover.sby`` (smtbmc yices, depth
-16, about a minute) reaches, at step 7, two cycles in a row in which the fill
-stage gives a free core 0 credit to the first beats of two other misses of
-core 0 while an allocating miss of core 0 waits for one
-(``miss_credit_taken_ahead_twice``). Both were allocated before the wait
-began, so the trace stays within the count above.
+16, about a minute, run before the credit take had its ranking) reaches, at
+step 7, two cycles in a row in which the fill stage gives a free core 0
+credit to the first beats of two other misses of core 0 while an allocating
+miss of core 0 waits for one (``miss_credit_taken_ahead_twice``). Both were
+allocated before the wait began, so the trace stays within the count above.
 
 Round-robin arbiters
 ~~~~~~~~~~~~~~~~~~~~
