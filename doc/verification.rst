@@ -38,7 +38,8 @@ ranking, when the task failed in 119 s. With the ranking it runs to the time
 limit, which adds about 480 s of one job. The three ``mshr_retire`` tasks
 were run again on their own afterwards with ``PROOFS='mshr_retire' JOBS=2
 dv/formal/run.sh``, and their times in the table come from that run
-(@RETIRE_LOAD@).
+(at a load average of 1 to 5, with ``live`` still undecided at its limit on
+the quiet machine).
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -102,7 +103,7 @@ dv/formal/run.sh``, and their times in the table come from that run
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 118
+     - 15
    * - ``mshr_retire:live``
      - an allocated miss entry retires within 9,193 cycles under the
        environment bounds of Progress of the miss entries below
@@ -117,7 +118,7 @@ dv/formal/run.sh``, and their times in the table come from that run
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 85
+     - 9
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
