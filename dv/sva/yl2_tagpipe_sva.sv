@@ -20,6 +20,7 @@ module yl2_tagpipe_sva #(
     input [ 8:0] tp_gntd_avail,
     input        ms_gntd_take,
     input [ 3:0] ms_gntd_dest,
+    input [ 8:0] ms_gntd_wait,
     input [ 8:0] xb_gntd_credit,
     input [ 8:0] xb_gntn_credit,
     input [ 2:0] gntd_count           [0:8],
@@ -38,6 +39,10 @@ module yl2_tagpipe_sva #(
     input [ 1:0] done_action_t3,
     input        tp_alloc_valid_t3,
     input [ 1:0] tp_alloc_kind_t3,
+    input        tp_alloc_gnt_t3,
+    input        tp_alloc_gnt_data_t3,
+    input        tp_alloc_credit_t3,
+    input [ 3:0] tp_alloc_src_t3,
     input        tp_merge_valid_t3,
     input        t3_cam_hit,
     input        t3_cam_mergeable,
@@ -97,6 +102,7 @@ module yl2_tagpipe_sva #(
   localparam SW = $clog2(SETS);
   localparam TAG_DATA_W = 41 - $clog2(SETS);
   localparam [1:0] ACT_PARK = 2'd1;
+  localparam [1:0] KIND_UNCACHED = 2'd1;
   localparam [1:0] KIND_MAINT = 2'd3;
   localparam [1:0] SVC_FLUSH = 2'd2;
   localparam [1:0] SVC_SCRUB = 2'd3;
@@ -132,9 +138,37 @@ module yl2_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ms_gntd_take |-> ms_gntd_dest < 9 && tp_gntd_avail[ms_gntd_dest]);
 
+  // a grant that still needs a data credit was chosen at T0 before its destination was waited on
+  logic [8:0] wait_q[3];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q[0] <= '0;
+      wait_q[1] <= '0;
+      wait_q[2] <= '0;
+    end else begin
+      wait_q[0] <= ms_gntd_wait;
+      wait_q[1] <= wait_q[0];
+      wait_q[2] <= wait_q[1];
+    end
+  end
+
+  a_alloc_not_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_gnt_data_t3 && !tp_alloc_credit_t3 |->
+      tp_alloc_src_t3 < 4'd9 && !wait_q[2][tp_alloc_src_t3]);
+
+  a_take_not_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take_gntd_t0 |-> !ms_gntd_wait[pick_source_t0]);
+
   genvar dest;
   generate
     for (dest = 0; dest < 9; dest = dest + 1) begin : g_credit
+      // a free credit of a waited destination stays until a miss entry takes it
+      a_wait_keeps_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tp_gntd_avail[dest] && ms_gntd_wait[dest] && !(ms_gntd_take && ms_gntd_dest == dest) |=>
+          tp_gntd_avail[dest]);
       a_data_bound :
       assert property (@(posedge clk) disable iff (!rst_n) gntd_count[dest] <= 3'd4);
       a_dataless_bound :
@@ -148,6 +182,16 @@ module yl2_tagpipe_sva #(
           xb_gntn_credit[dest] |-> gntn_count[dest] < 3'd4 || pick_take_gntn_t0);
     end
   endgenerate
+
+  // A read without allocation and a grant without data cannot take a credit in the miss
+  // entries, so they are allocated holding the requester's.
+  a_alloc_uncached_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && tp_alloc_kind_t3 == KIND_UNCACHED |->
+      tp_alloc_gnt_data_t3 && tp_alloc_credit_t3);
+  a_alloc_dataless_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_alloc_valid_t3 && tp_alloc_gnt_t3 && !tp_alloc_gnt_data_t3 |-> tp_alloc_credit_t3);
 
   // completion queue and entry grant handshakes
   a_cmp_stable :
