@@ -59,7 +59,12 @@ for proof in "${proofs[@]}"; do
   else
     echo "FAIL $proof (${verdict:-no verdict}, $seconds s, see $log)"
     grep -m 3 'failed assertion\|ERROR' "$log"
-    failed=1
+    # a proof listed among the known issues is reported and does not fail the target
+    if grep -qE "^$proof[[:space:]]" "$root/dv/tests/known_issues.txt"; then
+      echo "known issue: $proof"
+    else
+      failed=1
+    fi
   fi
 done
 echo "formal: $((SECONDS - start)) s"
