@@ -146,13 +146,13 @@ module tb_age_check
     bit atomic;
     write  = opcode == OPC_WRITE_UNCACHED;
     atomic = opcode == OPC_ATOMIC;
-    if (opcode == OPC_EVICT_CLEAN) return 9;
-    if (opcode == OPC_EVICT_DIRTY) return 10;
-    if (missed) return write ? 21 : atomic ? 22 : 14;
-    if (snooped || !granted) return write ? 27 : atomic ? 28 : 21;
-    if (write) return two_beats ? 10 : 9;
-    if (opcode == OPC_UPGRADE && !has_data) return 9;
-    return 11;
+    if (opcode == OPC_EVICT_CLEAN) return 11;
+    if (opcode == OPC_EVICT_DIRTY) return 12;
+    if (missed) return write ? 23 : atomic ? 25 : 15;
+    if (snooped || !granted) return write ? 28 : atomic ? 30 : 21;
+    if (write) return two_beats ? 12 : 11;
+    if (opcode == OPC_UPGRADE && !has_data) return 11;
+    return 13;
   endfunction
 
   // A, R and S so far, each still growing while the environment has not answered
