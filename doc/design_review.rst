@@ -285,11 +285,14 @@ issues.
        non-allocating read that did not forward its grant, and a grant
        without data that has no credit.
      - medium
-     - None yet. A bounded-response proof under explicit environment bounds
+     - A bounded-response proof under stated environment bounds
        (``mshr_retire:live``), with ``tp_alloc_credit_t3`` assumed for those
-       kinds in the harness and asserted in ``yl2_tagpipe``.
-     - ``mshr_retire:live`` and an assertion in ``yl2_tagpipe_sva`` (neither
-       written)
+       kinds in the harness and asserted in ``yl2_tagpipe_sva``
+       (``a_alloc_uncached_credit``, ``a_alloc_dataless_credit``). Its
+       induction does not finish within the proof's time limit (known
+       issue).
+     - ``mshr_retire:live`` in ``make formal`` (known issue) and the
+       assertions of ``yl2_tagpipe_sva`` in every run
    * - The fill stage takes one grant credit per cycle and can spend it on
        other destinations in exactly the cycles in which core 0's credit
        returns. T0 then takes that credit for a new hit, so an entry whose fill
@@ -329,7 +332,7 @@ issues.
        move on with every choice, so each passes a ready entry at most 32
        times.
      - miss entry testbench; ``mshr_retire:limits`` extended to both
-       arbiters (not written)
+       arbiters, and the pass limit of ``yl2_rr_arb_sva`` on every arbiter
    * - No end-to-end bound under load can be composed. A request parked on
        any entry, its set or a writeback entry can lose the freed resource to
        a lookup already in T1 to T3, again at every later wake, since the
