@@ -874,11 +874,10 @@ The waits themselves have these limits:
    * - data array
      - none stated
 
-The bound and the limit of the completion, credit take, array read and
-dataless grant arbiters are proved for the shipped 33 entries, as described
-under Retirement bound in the verification document. The release and
-retirement arbiters are instances of the same ``yl2_rr_arb`` and are not yet
-in that proof. The reuse of a read ID that follows from the bound is stated
+The bound and the limit of the six arbiters are proved for the shipped 33
+entries, as described under Retirement bound in the verification document,
+and ``yl2_rr_arb_sva`` asserts the limit for every round-robin arbiter in
+simulation. The reuse of a read ID that follows from the bound is stated
 under Memory masters in the interface specification.
 
 A hit transaction is bounded from the cycle in which its last snoop response
@@ -895,8 +894,9 @@ proof covers either kind.
 The bound holds for entries that retire. A non-allocating read whose grant
 was not forwarded at its first beat, and a grant without data that has no
 credit, have no way out. The tag pipeline must hand such entries the
-requester's credit (``tp_alloc_credit_t3``). No proof or checker covers
-that yet, as the design review records.
+requester's credit (``tp_alloc_credit_t3``), which ``yl2_tagpipe_sva``
+asserts in every run. The liveness proof that assumes it (``mshr_retire:live``)
+does not finish within its time limit, as the design review records.
 
 No arbitration could keep the count at 6 once passes are counted. Completions
 that pile up while the write queue refuses them leave one at a time when it
