@@ -386,6 +386,9 @@ module yl2_tagpipe_sva #(
   wire walk_retry_t3 = walk_outcome_t3 && !walk_progress_t3;
   wire flush_retry_t3 = walk_retry_t3 && t3_svc_kind == SVC_FLUSH;
   wire scrub_retry_t3 = walk_retry_t3 && t3_svc_kind == SVC_SCRUB;
+  // the walk bounds do not hold while maintenance waits for its lookups, so those cycles are not counted
+  wire maint_wants_t0 = svc_valid_t0 && !svc_kind_t0[1];
+  wire walk_cycle_t0 = pick_enable_t0 && !maint_wants_t0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,17 +402,17 @@ module yl2_tagpipe_sva #(
       flush_budget_on  <= flush_walking;
       flush_budget_set <= flush_walk_set;
       if (!flush_walking || !flush_budget_on || flush_walk_set != flush_budget_set) begin
-        flush_budget <= WALK_SET_BUDGET - int'(pick_enable_t0 && !flush_parked);
+        flush_budget <= WALK_SET_BUDGET - int'(walk_cycle_t0 && !flush_parked);
       end else begin
-        flush_budget <= flush_budget - int'(pick_enable_t0 && !flush_parked) +
+        flush_budget <= flush_budget - int'(walk_cycle_t0 && !flush_parked) +
             (flush_retry_t3 ? WALK_RETRY_BUDGET : 0);
       end
       scrub_budget_on  <= scrub_walking;
       scrub_budget_set <= scrub_walk_set;
       if (!scrub_walking || !scrub_budget_on || scrub_walk_set != scrub_budget_set) begin
-        scrub_budget <= WALK_SET_BUDGET - int'(pick_enable_t0 && !scrub_parked);
+        scrub_budget <= WALK_SET_BUDGET - int'(walk_cycle_t0 && !scrub_parked);
       end else begin
-        scrub_budget <= scrub_budget - int'(pick_enable_t0 && !scrub_parked) +
+        scrub_budget <= scrub_budget - int'(walk_cycle_t0 && !scrub_parked) +
             (scrub_retry_t3 ? WALK_RETRY_BUDGET : 0);
       end
     end
