@@ -212,6 +212,10 @@ Weaknesses found and not yet fixed:
   when no order fits otherwise. A grant showing two writes in flight in
   opposite orders in different words is not detected, and about 1 in 400
   random legal histories of eight overlapping operations is failed falsely.
+- T0 keeps a grant credit from new requests while a miss entry waits for one
+  of that destination (`ms_gntd_wait`), and that vector is computed in the
+  same cycle from the entries' state, so it lengthens the T0 pick path that
+  already fails timing; the re-staged pipeline plan does not include it yet.
 - The completion write bound of 25 cycles is asserted in simulation and not
   proved.
 - The input queue's arrival order keeps one bit per pair of slots, exact only
