@@ -149,6 +149,10 @@ Failing runs and proofs:
   3 while a clean by set and way runs; the interface lifts the scrub bound
   while maintenance waits for its lookups, so the checker is believed too
   strict, not yet traced.
+- `random_small` at 32 sets, seed 31 (`+reach`), in the coverage build only:
+  a ReadShared returns without poison a beat that the reference model holds
+  poisoned since the test's error injection 1,700 cycles earlier. Not traced,
+  so a poison bit lost in the RTL is not ruled out.
 - `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
   entries does not finish its induction within 600 s (nor within 900 s with
   yices or abc pdr).
