@@ -240,3 +240,6 @@ Weaknesses found and not yet fixed:
   30 steps in the pipeline models), and under load the two pipeline models
   ran past five minutes (`doc/protocol_model.rst`).
 - Two mutants are waived (`dv/mutants/waivers.txt`).
+- Mutant m58 survives and is listed in `dv/mutants/open.txt`: no test loses
+  an error of bank 1, 2 or 3, so the bank field of `ERR_LOST_HI` is never
+  checked with a lost error in it.
