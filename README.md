@@ -112,11 +112,11 @@ Verilator compiles each of them once instead of inlining it at every call.
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
-| line coverage of `rtl/` (macro models excluded) | 90% | 99.2% (3,294 of 3,322 lines), top-level list and unit testbenches | `make coverage` |
-| branch coverage of `rtl/` | 90% | 98.8% (1,530 of 1,549 branch arms), top-level list and unit testbenches | `make coverage` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,318 of 3,347 lines), top-level list and unit testbenches | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete, in 129 s with eight at once in `.ci/run` (677 CPU-seconds), the retirement bound (`mshr_retire`) included (`doc/verification.rst`) | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 41 minutes 23 seconds while layouts held most of the memory (lint 52 s, coverage 1,513 s, formal 129 s, mutants 787 s with elab beside it), 12,357 CPU-seconds in all; 28 minutes 45 seconds and 10,297 CPU-seconds in the landing before | `.ci/run` |
+| formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete; `mshr_retire:live` times out at 600 s (known issue); 602 s with eight at once in `.ci/run` | `make formal` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 30 minutes 37 seconds (lint 37 s, coverage 741 s, formal 602 s, mutants 457 s with elab beside it), 8,681 CPU-seconds in all | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
