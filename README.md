@@ -145,10 +145,10 @@ Failing runs and proofs:
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
   cycles (the test's own figure) after flush-all starts with the memory
   closed, so the forwards it looks for never start.
-- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fires in bank
-  3 while a clean by set and way runs; the interface lifts the scrub bound
-  while maintenance waits for its lookups, so the checker is believed too
-  strict, not yet traced.
+- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fired in
+  bank 3 while a clean by set and way ran. The interface lifts the scrub bound
+  while maintenance waits for its lookups, and the checker now leaves those
+  cycles out; the entry has not been run since.
 - `random_small` at 32 sets, seed 31 (`+reach`), in the coverage build only:
   a ReadShared returns without poison a beat that the reference model holds
   poisoned since the test's error injection 1,700 cycles earlier. Not traced,
@@ -199,9 +199,9 @@ Weaknesses found and not yet fixed:
 - `gnt_credit_steal` did not show the credit steal on the RTL before its fix;
   the steal was reached only in a formal cover trace. `gntn_starve` failed
   before its fix and passes after it.
-- The address of the first lost error (`ERR_LOST_LO`, `ERR_LOST_HI`) has never
-  been read holding an address, because no test loses an error of a bank
-  other than by `cover_error_meet`; it is checked by two bound checkers.
+- No test reads the address of the first lost error (`ERR_LOST_LO`,
+  `ERR_LOST_HI`) after an error is lost; the registers are checked by two
+  bound checkers and their reset values by `csr_regs`.
 - The inclusion check in both directions (`+incl_check`) runs on the entries
   of the test list that carry it, not on the error injection tests, which
   change the arrays by back door.
