@@ -116,7 +116,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete; `mshr_retire:live` times out at 600 s (known issue); 602 s with eight at once in `.ci/run` | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 30 minutes 37 seconds (lint 37 s, coverage 741 s, formal 602 s, mutants 457 s with elab beside it), 8,681 CPU-seconds in all | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 30 minutes | 32 minutes 13 seconds (lint 42 s, coverage 747 s, formal 602 s, mutants 542 s with elab beside it), 9,532 CPU-seconds in all, so about 80 minutes on two cores before any wait (not run there) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
@@ -239,7 +239,8 @@ Weaknesses found and not yet fixed:
 - The Murphi models are cut down (two cores in the message model, one set and
   30 steps in the pipeline models), and under load the two pipeline models
   ran past five minutes (`doc/protocol_model.rst`).
-- Two mutants are waived (`dv/mutants/waivers.txt`).
+- Mutants: 57 rows in `make mutants` of the fresh-clone run, 53 killed, m53 proved
+  equivalent, m10 and m21 waived (`dv/mutants/waivers.txt`).
 - Mutant m58 survives and is listed in `dv/mutants/open.txt`: no test loses
   an error of bank 1, 2 or 3, so the bank field of `ERR_LOST_HI` is never
   checked with a lost error in it.
