@@ -10,7 +10,9 @@ module yl2_bank_perf #(
     parameter int ENTRIES = 32,
     parameter int WB_ENTRIES = 32,
     parameter int WR_SLOTS = 16,
-    parameter int SLOTS = 52
+    parameter int SLOTS = 52,
+    parameter int REQ_SLOTS = 36,
+    parameter int SET_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,15 +57,36 @@ module yl2_bank_perf #(
     input logic state_write,
     input logic t4_write,
     input logic t3_row_write,
-    input logic t3_age_write
+    input logic t3_age_write,
+    input logic pick_enable,
+    input logic wq_urgent,
+    input logic data_hold,
+    input logic gntn_bubble,
+    input logic inq_pick,
+    input logic [5:0] inq_slot,
+    input logic [3:0] inq_opcode,
+    input logic svc_pick,
+    input logic [SLOTS-1:0] slot_wake,
+    input logic [1:0] slot_wait[0:SLOTS-1],
+    input logic [61:0] slot_header[0:SLOTS-1],
+    input logic [SET_W-1:0] retire_set,
+    input logic [5:0] t3_slot,
+    input logic t3_ecc,
+    input logic t3_ecc_quiet
 );
 
+  localparam logic [1:0] ACT_FREE = 2'd0;
   localparam logic [1:0] ACT_PARK = 2'd1;
+  localparam logic [1:0] ACT_REPLAY = 2'd2;
+  localparam logic [1:0] WAIT_ENTRY = 2'd0;
   localparam logic [1:0] WAIT_ANY = 2'd1;
   localparam logic [1:0] WAIT_SET = 2'd2;
   localparam logic [1:0] WAIT_WB = 2'd3;
   localparam logic [1:0] PHASE_QUEUED = 2'd0;
+  localparam logic [1:0] PHASE_PARKED = 2'd2;
   localparam logic [1:0] PHASE_READY = 2'd3;
+  localparam logic [3:0] OPC_PREFETCH = 4'd8;
+  localparam int SET_LSB = 8;
 
   typedef enum int {
     PH_ALLOC_AR,
@@ -84,6 +107,54 @@ module yl2_bank_perf #(
     BL_WQ,
     BLOCKS
   } block_e;
+
+  // why a slot became ready for T0 again
+  typedef enum int {
+    RS_ENTRY,
+    RS_ANY,
+    RS_SET_RETIRE,
+    RS_SET_SERVICE,
+    RS_WB,
+    RS_RACE,
+    RS_ECC,
+    RS_OTHER,
+    REASONS
+  } reason_e;
+
+  typedef enum int {
+    LK_NEW,
+    LK_PREFETCH,
+    LK_REPLAY,
+    LK_EVICT,
+    LK_SERVICE,
+    KINDS
+  } kind_e;
+
+  typedef enum int {
+    PK_MERGE,
+    PK_OWN,
+    PK_HELD,
+    PK_ANY,
+    PK_SET,
+    PK_WB,
+    PK_RACE,
+    PK_ECC,
+    OUTCOMES
+  } park_e;
+
+  // every cycle without a lookup falls in exactly one of these
+  typedef enum int {
+    ID_WQ_FULL,
+    ID_WQ_DRAIN,
+    ID_DATA,
+    ID_BUBBLE,
+    ID_CREDIT,
+    ID_SNOOP,
+    ID_EMPTY,
+    ID_PARKED,
+    ID_PIPE,
+    IDLES
+  } idle_e;
 
   bit enabled;
   longint unsigned cycle;
@@ -118,11 +189,23 @@ module yl2_bank_perf #(
   longint unsigned merges;
   longint unsigned adoptions;
   logic [ENTRIES-1:0] gnt_done_q;
+  reason_e ready_reason[SLOTS];
+  bit pipe_replay[SLOTS];
+  reason_e pipe_reason[SLOTS];
+  longint unsigned kind_count[KINDS];
+  longint unsigned replay_count[REASONS];
+  longint unsigned replay_repeat[REASONS];
+  longint unsigned park_count[OUTCOMES];
+  longint unsigned idle_count[IDLES];
+  longint unsigned occupied_sum;
+  longint unsigned parked_sum[4];
 
   logic [4:0] alloc_entry;
   logic [4:0] cmp_entry;
   logic [4:0] retire_entry;
   logic [SLOTS-1:0] slot_waiting;
+  logic [SLOTS-1:0] slot_snooped;
+  logic [SLOTS-1:0] slot_parked;
   logic credit_held;
 
   assign alloc_entry  = alloc_idx[4:0];
@@ -137,7 +220,22 @@ module yl2_bank_perf #(
   end
   assign credit_held = |slot_waiting;
 
+  // a snoop block stops both credits of its core, so a waiting slot of that core waits for the snoop
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      int core;
+      core = core_of(s);
+      slot_snooped[s] = slot_waiting[s] && core < 8 && snoop_block[core[2:0]];
+      slot_parked[s]  = slot_occupied[s] && slot_phase[s] == PHASE_PARKED;
+    end
+  end
+
   initial enabled = $test$plusargs("perf_phases");
+
+  // core of a slot, or 8 for the I/O port's request slots
+  function automatic int core_of(int slot);
+    return slot < REQ_SLOTS ? slot / 4 : (slot - REQ_SLOTS) / 2;
+  endfunction
 
   // controls for the performance tests
   function automatic void start();
@@ -167,6 +265,15 @@ module yl2_bank_perf #(
       phase_count[p] = 0;
     end
     for (int b = 0; b < BLOCKS; b++) block_cycles[b] = 0;
+    for (int k = 0; k < KINDS; k++) kind_count[k] = 0;
+    for (int r = 0; r < REASONS; r++) begin
+      replay_count[r]  = 0;
+      replay_repeat[r] = 0;
+    end
+    for (int o = 0; o < OUTCOMES; o++) park_count[o] = 0;
+    for (int i = 0; i < IDLES; i++) idle_count[i] = 0;
+    occupied_sum = 0;
+    for (int w = 0; w < 4; w++) parked_sum[w] = 0;
     enabled = 1'b1;
   endfunction
 
@@ -188,6 +295,18 @@ module yl2_bank_perf #(
   endfunction
 
   function automatic void report();
+    longint unsigned replays = 0;
+    longint unsigned repeats = 0;
+    longint unsigned idle = 0;
+    longint unsigned held = 0;
+    longint unsigned offered_none = 0;
+    for (int r = 0; r < REASONS; r++) begin
+      replays += replay_count[r];
+      repeats += replay_repeat[r];
+    end
+    for (int i = 0; i < IDLES; i++) idle += idle_count[i];
+    for (int i = ID_WQ_FULL; i <= ID_BUBBLE; i++) held += idle_count[i];
+    for (int i = ID_EMPTY; i <= ID_PIPE; i++) offered_none += idle_count[i];
     $display("PERF bank %0d phases over %0d cycles: allocation to AR %0.1f, AR to first R %0.1f, last R to grant %0.1f, to completion write %0.1f, to release %0.1f, allocation to release %0.1f (%0d fills)",
              BANK, cycle, mean(PH_ALLOC_AR), mean(PH_AR_R), mean(PH_R_GNT), mean(PH_R_CMP),
              mean(PH_R_RETIRE), mean(PH_ALLOC_RETIRE), phase_count[PH_R_RETIRE]);
@@ -208,6 +327,34 @@ module yl2_bank_perf #(
              BANK, yl2_perf_pkg::lane_cycles[BANK] == 0 ? 0.0 :
              100.0 * real'(yl2_perf_pkg::lane_held[BANK]) / real'(yl2_perf_pkg::lane_cycles[BANK]),
              yl2_perf_pkg::lane_held[BANK], yl2_perf_pkg::lane_cycles[BANK]);
+    $display("PERF bank %0d lookups by kind per cycle: new requests %0.3f, prefetches %0.3f, replays %0.3f, evictions %0.3f, services %0.3f",
+             BANK, per_cycle(kind_count[LK_NEW]), per_cycle(kind_count[LK_PREFETCH]),
+             per_cycle(kind_count[LK_REPLAY]), per_cycle(kind_count[LK_EVICT]),
+             per_cycle(kind_count[LK_SERVICE]));
+    $display("PERF bank %0d replays by wake %0d: one entry %0d, any entry %0d, entry of the set %0d, service left the set %0d, writeback entry %0d, wake during the lookup %0d, ECC %0d, other %0d",
+             BANK, replays, replay_count[RS_ENTRY],
+             replay_count[RS_ANY], replay_count[RS_SET_RETIRE], replay_count[RS_SET_SERVICE],
+             replay_count[RS_WB], replay_count[RS_RACE], replay_count[RS_ECC],
+             replay_count[RS_OTHER]);
+    $display("PERF bank %0d replays parked again without an entry or merge %0d: one entry %0d, any entry %0d, entry of the set %0d, service left the set %0d, writeback entry %0d, wake during the lookup %0d, ECC %0d, other %0d",
+             BANK, repeats, replay_repeat[RS_ENTRY],
+             replay_repeat[RS_ANY], replay_repeat[RS_SET_RETIRE],
+             replay_repeat[RS_SET_SERVICE], replay_repeat[RS_WB], replay_repeat[RS_RACE],
+             replay_repeat[RS_ECC], replay_repeat[RS_OTHER]);
+    $display("PERF bank %0d parks at T3: merged %0d, on its own entry %0d, line held by an entry %0d, no entry %0d, set %0d, no writeback entry %0d; replayed at once for a wake during the lookup %0d, ECC %0d",
+             BANK, park_count[PK_MERGE], park_count[PK_OWN], park_count[PK_HELD],
+             park_count[PK_ANY], park_count[PK_SET], park_count[PK_WB], park_count[PK_RACE],
+             park_count[PK_ECC]);
+    $display("PERF bank %0d input slots occupied %0.2f average, parked %0.2f on one entry, %0.2f on any entry, %0.2f on the set, %0.2f on a writeback entry",
+             BANK, per_cycle(occupied_sum), per_cycle(parked_sum[WAIT_ENTRY]),
+             per_cycle(parked_sum[WAIT_ANY]), per_cycle(parked_sum[WAIT_SET]),
+             per_cycle(parked_sum[WAIT_WB]));
+    $display("PERF bank %0d T0 idle %0d cycles: held by the stage %0d (write queue full %0d, write queue drain %0d, data queues near full %0d, grant lane bubble %0d), a grant credit %0d, a snoop block %0d, queue offers nothing eligible %0d (queue empty %0d, some parked %0d, the rest in the pipeline or arriving %0d)",
+             BANK, idle, held,
+             idle_count[ID_WQ_FULL], idle_count[ID_WQ_DRAIN], idle_count[ID_DATA],
+             idle_count[ID_BUBBLE], idle_count[ID_CREDIT], idle_count[ID_SNOOP],
+             offered_none, idle_count[ID_EMPTY], idle_count[ID_PARKED],
+             idle_count[ID_PIPE]);
   endfunction
 
   // entry events
@@ -324,6 +471,87 @@ module yl2_bank_perf #(
     if (rst_n && init_done) active_q = entry_active;
   end
 
+  // wake reasons follow every slot from reset, so a window starts with them known
+  always @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ready_reason[s] = RS_OTHER;
+        pipe_replay[s]  = 1'b0;
+        pipe_reason[s]  = RS_OTHER;
+      end
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_occupied[s] && slot_phase[s] == PHASE_PARKED && slot_wake[s]) begin
+          case (slot_wait[s])
+            WAIT_ENTRY: ready_reason[s] = RS_ENTRY;
+            WAIT_ANY: ready_reason[s] = RS_ANY;
+            WAIT_SET:
+            ready_reason[s] = retire_valid && retire_set == slot_header[s][SET_LSB+:SET_W] ?
+                RS_SET_RETIRE : RS_SET_SERVICE;
+            default: ready_reason[s] = RS_WB;
+          endcase
+        end
+      end
+
+      // lookups by kind
+      if (inq_pick) begin
+        pipe_replay[inq_slot] = slot_phase[inq_slot] == PHASE_READY;
+        pipe_reason[inq_slot] = ready_reason[inq_slot];
+        if (enabled) begin
+          if (pipe_replay[inq_slot]) begin
+            kind_count[LK_REPLAY]++;
+            replay_count[ready_reason[inq_slot]]++;
+          end else if (pick_evict) kind_count[LK_EVICT]++;
+          else if (inq_opcode == OPC_PREFETCH) kind_count[LK_PREFETCH]++;
+          else kind_count[LK_NEW]++;
+        end
+      end
+      if (svc_pick && enabled) kind_count[LK_SERVICE]++;
+
+      // outcome at T3
+      if (t3_done_valid) begin
+        if (enabled && pipe_replay[t3_slot] && t3_action != ACT_FREE && !t3_alloc_valid &&
+            !t3_merge_valid)
+          replay_repeat[pipe_reason[t3_slot]]++;
+        if (enabled && t3_action == ACT_PARK) begin
+          if (t3_merge_valid && !t3_merge_adopt) park_count[PK_MERGE]++;
+          else if (t3_alloc_valid) park_count[PK_OWN]++;
+          else if (t3_wait == WAIT_ENTRY) park_count[PK_HELD]++;
+          else if (t3_wait == WAIT_ANY) park_count[PK_ANY]++;
+          else if (t3_wait == WAIT_SET) park_count[PK_SET]++;
+          else park_count[PK_WB]++;
+        end
+        if (enabled && t3_action == ACT_REPLAY) begin
+          if (t3_ecc || t3_ecc_quiet) park_count[PK_ECC]++;
+          else park_count[PK_RACE]++;
+        end
+        if (t3_action == ACT_REPLAY) ready_reason[t3_slot] = t3_ecc || t3_ecc_quiet ? RS_ECC : RS_RACE;
+        else if (t3_action != ACT_PARK && t3_action != ACT_FREE) ready_reason[t3_slot] = RS_OTHER;
+        pipe_replay[t3_slot] = 1'b0;
+      end
+
+      // input slots
+      if (enabled) begin
+        occupied_sum += longint'($countones(slot_occupied));
+        for (int s = 0; s < SLOTS; s++) if (slot_parked[s]) parked_sum[slot_wait[s]]++;
+      end
+
+      // cycles without a lookup
+      if (enabled && !pick_valid) begin
+        if (!pick_enable) begin
+          if (!wq_ready) idle_count[ID_WQ_FULL]++;
+          else if (wq_urgent) idle_count[ID_WQ_DRAIN]++;
+          else if (data_hold) idle_count[ID_DATA]++;
+          else idle_count[ID_BUBBLE]++;
+        end else if (|(slot_waiting & ~slot_snooped)) idle_count[ID_CREDIT]++;
+        else if (|slot_snooped) idle_count[ID_SNOOP]++;
+        else if (slot_occupied == '0) idle_count[ID_EMPTY]++;
+        else if (|slot_parked) idle_count[ID_PARKED]++;
+        else idle_count[ID_PIPE]++;
+      end
+    end
+  end
+
   final begin
     if (enabled && $test$plusargs("perf_phases")) report();
   end
@@ -331,7 +559,8 @@ module yl2_bank_perf #(
 endmodule
 
 bind yl2_bank yl2_bank_perf #(
-    .BANK(BANK)
+    .BANK (BANK),
+    .SET_W($clog2(SETS))
 ) u_yl2_bank_perf (
     .clk(clk),
     .rst_n(rst_n),
@@ -376,7 +605,22 @@ bind yl2_bank yl2_bank_perf #(
     .state_write(u_tagpipe.u_stage.w_valid),
     .t4_write(u_tagpipe.u_stage.t4_row_valid),
     .t3_row_write(u_tagpipe.t3_valid && u_tagpipe.row_write_t3),
-    .t3_age_write(u_tagpipe.u_dec.age_state_mask != '0)
+    .t3_age_write(u_tagpipe.u_dec.age_state_mask != '0),
+    .pick_enable(u_tagpipe.u_stage.pick_enable_t0),
+    .wq_urgent(u_tagpipe.u_stage.wq_urgent),
+    .data_hold(dt_hold),
+    .gntn_bubble(u_tagpipe.u_stage.gntn_bubble),
+    .inq_pick(u_tagpipe.inq_valid_t0),
+    .inq_slot(u_tagpipe.pick_slot_t0),
+    .inq_opcode(u_tagpipe.inq_hdr_t0[51:48]),
+    .svc_pick(u_tagpipe.svc_pick_t0),
+    .slot_wake(u_tagpipe.u_inq.u_slot.wake),
+    .slot_wait(u_tagpipe.u_inq.u_slot.wait_kind),
+    .slot_header(u_tagpipe.u_inq.u_slot.header),
+    .retire_set(ms_retire_set),
+    .t3_slot(u_tagpipe.t3_slot),
+    .t3_ecc(u_tagpipe.done_ecc_t3),
+    .t3_ecc_quiet(u_tagpipe.u_dec.ecc_quiet)
 );
 
 // A core's request lane is held when its head request is for a bank that has no request credit
