@@ -728,17 +728,6 @@ The coherence, random and flush entries of the list in the default
 configuration and at 32 sets were run once with ``+incl_check`` beside the
 list, and the new performance entries carry it in the list. No inclusion error was reported.
 
-Random tests
-------------
-
-``random``, ``random_small``, ``io_random`` and ``io_random_small`` run every
-core from the random generator of its L1 model over a shared pool of lines,
-with idle points every 8,000 cycles at which inclusion is checked. Each run
-reads its knobs from plusargs. Without ``+reach`` every knob keeps the value
-of the first column below, which is the stimulus of the entries listed before
-the knobs existed. ``+reach`` sets the second column, and a plusarg of a
-knob's own name replaces either value.
-
 .. list-table::
    :header-rows: 1
 
@@ -786,6 +775,51 @@ not run with the check.
 
 Performance tests
 ~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scenario and check
+   * - ``perf_stream_mixed``
+     - the stream of ``perf_stream`` after a prefill in which way w of set s
+       is dirty when w + s + s/8 is odd, so clean and dirty victims alternate
+       from set to set in every pass and half of every 64 misses of a bank
+       write back. Reads and writes are answered after 60 cycles without
+       backpressure, and the prefetcher keeps its reset setting. R busy of
+       every bank is measured over 8,000 cycles after 2,000 cycles of stream.
+       The test fails when a bank is below 85% or the writebacks are not 45%
+       to 55% of the reads.
+   * - ``perf_stream_mixed_nopref``
+     - as ``perf_stream_mixed`` with ``PREF_CTRL`` written 0 before the
+       prefill
+   * - ``perf_read_one_core``
+     - core 0 reads 4,096 contiguous lines (two ways of every set of every
+       bank), all hits, and the bandwidth of its grant channel over 4,000
+       cycles after 500 is printed. No figure is required, so the test checks
+       the data through the reference model and that the window has memory
+       reads for at most 1% of its grant beats.
+
+At seed 1 ``perf_stream_mixed`` measured 60.6% to 60.8% R busy per bank and
+``perf_stream_mixed_nopref`` 59.2% to 59.8%, with writebacks 49.9% and 50.0%
+of the reads, so both fail and are listed as known issues. Each bank held its
+miss entries 73.8 to 76.3 cycles from allocation to release, with 22.4 to 23.1
+of 32 in use on average. ``perf_read_one_core`` measured 21.3 bytes per cycle
+(2,668 grant beats in 4,000 cycles, no memory read).
+
+Random tests
+------------
+
+``random``, ``random_small``, ``io_random`` and ``io_random_small`` run every
+core from the random generator of its L1 model over a shared pool of lines,
+with idle points every 8,000 cycles at which inclusion is checked. Each run
+reads its knobs from plusargs. Without ``+reach`` every knob keeps the value
+of the first column below, which is the stimulus of the entries listed before
+the knobs existed. ``+reach`` sets the second column, and a plusarg of a
+knob's own name replaces either value.
+
+.. list-table::
+   :header-rows: 1
 
    * - plusarg
      - default
@@ -882,34 +916,6 @@ of the four banks through APB.
 
 .. list-table::
    :header-rows: 1
-
-   * - test
-     - scenario and check
-   * - ``perf_stream_mixed``
-     - the stream of ``perf_stream`` after a prefill in which way w of set s
-       is dirty when w + s + s/8 is odd, so clean and dirty victims alternate
-       from set to set in every pass and half of every 64 misses of a bank
-       write back. Reads and writes are answered after 60 cycles without
-       backpressure, and the prefetcher keeps its reset setting. R busy of
-       every bank is measured over 8,000 cycles after 2,000 cycles of stream.
-       The test fails when a bank is below 85% or the writebacks are not 45%
-       to 55% of the reads.
-   * - ``perf_stream_mixed_nopref``
-     - as ``perf_stream_mixed`` with ``PREF_CTRL`` written 0 before the
-       prefill
-   * - ``perf_read_one_core``
-     - core 0 reads 4,096 contiguous lines (two ways of every set of every
-       bank), all hits, and the bandwidth of its grant channel over 4,000
-       cycles after 500 is printed. No figure is required, so the test checks
-       the data through the reference model and that the window has memory
-       reads for at most 1% of its grant beats.
-
-At seed 1 ``perf_stream_mixed`` measured 60.6% to 60.8% R busy per bank and
-``perf_stream_mixed_nopref`` 59.2% to 59.8%, with writebacks 49.9% and 50.0%
-of the reads, so both fail and are listed as known issues. Each bank held its
-miss entries 73.8 to 76.3 cycles from allocation to release, with 22.4 to 23.1
-of 32 in use on average. ``perf_read_one_core`` measured 21.3 bytes per cycle
-(2,668 grant beats in 4,000 cycles, no memory read).
 
    * - reach point
      - count
