@@ -800,12 +800,191 @@ Performance tests
        the data through the reference model and that the window has memory
        reads for at most 1% of its grant beats.
 
-At seed 1 ``perf_stream_mixed`` measured 60.6% to 60.8% R busy per bank and
-``perf_stream_mixed_nopref`` 59.2% to 59.8%, with writebacks 49.9% and 50.0%
-of the reads, so both fail and are listed as known issues. Each bank held its
-miss entries 73.8 to 76.3 cycles from allocation to release, with 22.4 to 23.1
-of 32 in use on average. ``perf_read_one_core`` measured 21.3 bytes per cycle
-(2,668 grant beats in 4,000 cycles, no memory read).
+At seed 1 ``perf_stream_mixed`` measured 59.7% to 60.8% R busy per bank and
+``perf_stream_mixed_nopref`` 61.2% to 62.5%, with writebacks 50.0% of the
+reads in both, so both fail and are listed as known issues.
+``perf_read_one_core`` measured 21.3 bytes per cycle (2,668 grant beats in
+4,000 cycles, no memory read).
+
+Streaming limit
+^^^^^^^^^^^^^^^
+
+The figures below were printed by ``perf_stream_mixed`` and
+``perf_stream_mixed_nopref`` at seed 1 in the default configuration, run as
+their entries of ``dv/tests/list.txt`` with ``TESTS=perf_stream
+dv/tb/run.sh``. R busy, reads and writebacks come from the test, and the rest
+from the bank performance monitor (``yl2_bank_perf``), whose ``PERF bank``
+lines are printed at the end of the window. Each cell gives the figure of
+``perf_stream_mixed`` and then that of ``perf_stream_mixed_nopref``, and
+counts are taken over the 8,000 cycles of the window.
+
+A replay is a lookup of a slot that a wake event or T3 made ready again, and
+it is counted under that event. A park whose wake event came while it was
+between T2 and T3 is replayed at once and counted as woken during its own
+lookup. Every cycle in which T0 issues nothing is counted once, under the
+first of these that holds: the stage holds T0 (write queue full, the drain
+after its head waited four cycles behind T4 writes, data queues near full,
+the grant lane bubble), a slot waits for a grant credit, a slot waits for a
+snoop block of its core, or the queue offers nothing eligible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bank 0
+     - bank 1
+     - bank 2
+     - bank 3
+   * - R busy, % of cycles
+     - 60.7 / 61.2
+     - 59.7 / 61.9
+     - 60.8 / 62.5
+     - 60.5 / 61.8
+   * - reads per cycle
+     - 0.302 / 0.308
+     - 0.300 / 0.310
+     - 0.305 / 0.311
+     - 0.301 / 0.310
+   * - writebacks, % of reads
+     - 50.1 / 49.9
+     - 50.0 / 50.0
+     - 50.0 / 50.1
+     - 50.0 / 49.9
+   * - miss entries in use, average (peak 32 in every bank)
+     - 22.9 / 23.1
+     - 22.5 / 23.4
+     - 23.0 / 23.7
+     - 22.4 / 23.5
+   * - entry held from allocation to release, cycles
+     - 75.5 / 75.2
+     - 75.2 / 75.5
+     - 75.5 / 75.8
+     - 74.0 / 75.9
+   * - lookups per cycle
+     - 0.782 / 0.740
+     - 0.739 / 0.785
+     - 0.759 / 0.773
+     - 0.723 / 0.794
+   * - of them new requests
+     - 0.300 / 0.308
+     - 0.300 / 0.310
+     - 0.306 / 0.310
+     - 0.300 / 0.311
+   * - of them prefetches
+     - 0.019 / 0
+     - 0.020 / 0
+     - 0 / 0
+     - 0.035 / 0
+   * - of them L1 evictions
+     - 0.302 / 0.311
+     - 0.299 / 0.310
+     - 0.305 / 0.310
+     - 0.304 / 0.312
+   * - of them replays
+     - 0.161 / 0.121
+     - 0.120 / 0.165
+     - 0.148 / 0.153
+     - 0.084 / 0.171
+   * - replays woken by the release of any entry
+     - 648 / 493
+     - 484 / 629
+     - 596 / 642
+     - 306 / 663
+   * - replays woken during their own lookup
+     - 631 / 475
+     - 472 / 692
+     - 590 / 581
+     - 364 / 702
+   * - replays woken by the release of the entry holding their line
+     - 6 / 0
+     - 5 / 0
+     - 0 / 0
+     - 0 / 0
+   * - replays that parked again
+     - 646 / 431
+     - 469 / 666
+     - 585 / 574
+     - 312 / 671
+   * - parks for no free entry
+     - 637 / 493
+     - 493 / 629
+     - 602 / 641
+     - 306 / 663
+   * - parks on the entry holding the line
+     - 6 / 0
+     - 5 / 0
+     - 0 / 0
+     - 0 / 0
+   * - parks replayed at once for a wake during the lookup
+     - 629 / 475
+     - 472 / 692
+     - 590 / 581
+     - 364 / 702
+   * - T0 idle cycles
+     - 1,746 / 2,081
+     - 2,083 / 1,720
+     - 1,926 / 1,817
+     - 2,220 / 1,651
+   * - held while the completion write queue drains
+     - 1,236 / 1,112
+     - 1,153 / 1,221
+     - 1,185 / 1,200
+     - 989 / 1,200
+   * - held while the completion write queue is full
+     - 358 / 249
+     - 322 / 337
+     - 310 / 333
+     - 236 / 359
+   * - queue offers nothing eligible (of them, queue empty)
+     - 152 (63) / 720 (372)
+     - 608 (285) / 162 (70)
+     - 431 (246) / 284 (78)
+     - 995 (540) / 92 (5)
+   * - T0 cycles with a lookup or held, % of cycles
+     - 98.1 / 91.0
+     - 92.4 / 98.0
+     - 94.6 / 96.5
+     - 87.6 / 98.9
+   * - T0 cycles with a lookup or held, per read
+     - 3.25 / 2.95
+     - 3.08 / 3.16
+     - 3.10 / 3.11
+     - 2.91 / 3.19
+   * - core lanes held for the bank, % of core cycles
+     - 19.1 / 9.6
+     - 14.5 / 19.4
+     - 18.0 / 9.6
+     - 7.8 / 19.1
+
+No lookup parked on its set, on a writeback entry or as a merge, and no
+service or ECC lookup was issued. T0 was never idle for a grant credit, a
+snoop block, the data queues or the grant lane bubble. The writeback line
+entries peaked at 18 to 20 of 32.
+
+At 85% R busy a bank reads 0.425 lines per cycle. With entries held 74.0 to
+75.9 cycles, that rate needs 31.4 to 32.3 entries in use on average, so all
+32 would have to be busy in every cycle, and the entries alone bound R busy
+at 84.3% to 86.5%. The runs used 22.4 to 23.7 of them, and the figures place
+the present limit at T0. T0 issued a lookup or was held by the completion
+write queue in 87.6% to 98.9% of cycles, and the queue offered nothing
+eligible in the rest. Each read took 2.9 to 3.2 of these cycles: a lookup for
+the miss, one for the L1 eviction that its fill brings, 0.28 to 0.55 replays
+and 0.51 to 0.66 held cycles. At that cost T0 carries at most 0.31 to 0.34
+reads per cycle, which is 61% to 69% R busy. At 0.425 reads per cycle the
+miss and eviction lookups alone take 0.85 of T0, which leaves 0.15 per cycle
+for the replays, prefetches and held cycles that took 0.27 to 0.38 per cycle
+in these runs. Of the replays, 45% to 50% parked again, and nearly all were
+woken by the release of any entry or during their own lookup.
+Bank 3 of ``perf_stream_mixed`` had nothing eligible in 12.4% of its cycles
+and still read no faster than the other banks. Every core sends to all four
+banks through one request lane, and a core whose head request waits for a
+slot of one bank holds its lane for every bank.
+
+In ``perf_stream`` at seed 1 (56.0% to 57.1% R busy, writebacks 54.6% of the
+reads) T0 issued a lookup or was held in 88.9% to 99.1% of cycles, at 3.2 to
+3.5 such cycles per read. Its replays took 0.21 to 0.31 lookups per cycle, and
+850 to 1,141 of them per bank were woken by a freed writeback entry, of which
+398 to 488 parked again.
 
 Random tests
 ------------
