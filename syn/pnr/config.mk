@@ -61,5 +61,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Hold repair after global routing aims 40 ps above zero, because the
+# parasitics of detailed routing took up to 24 ps from paths repaired to zero
+# (register to output paths of yl2_mshr_ctl at the fast corner).
+export HOLD_SLACK_MARGIN = 40
+
 # per-corner slack and the routed net count, written at the end of the flow
 export POST_FINAL_REPORT_TCL = $(YL2_SRC)/syn/pnr/signoff.tcl
