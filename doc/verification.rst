@@ -1462,8 +1462,9 @@ Results
 ~~~~~~~
 
 The rows drawn after the last draw and the rows moved from top-level entries
-gave the results below. Rows m45 to m53 ran at commit a9e8654 and m37, m43 and
-m44 at commit 04156de, each with ``dv/mutants/run.sh`` and its id. m48 was
+gave the results below, with m58 and its new test. Rows m45 to m53 ran at
+commit a9e8654, m37, m43 and m44 at commit 04156de and m58 at commit 9165e94,
+each with ``dv/mutants/run.sh`` and its id. m48 was
 killed afterwards by the lookup testbench's new case, run on a mutated copy.
 
 ===== ======= ======= ============================ ===============================
@@ -1481,6 +1482,7 @@ m50   top     control fabric                       killed (random, seed 1)
 m51   top     data    fabric                       killed (random, seed 1)
 m52   iop     control fabric, I/O port bench       killed (directed, seed 1)
 m53   iop     data    fabric, I/O port bench       survived, open
+m58   csr     control ``error_lost_banks``         killed (seed 1)
 ===== ======= ======= ============================ ===============================
 
 m48 swaps the results of ``wb_alloc_bit`` in ``yl2_tagpipe_svc``, so the
@@ -1506,6 +1508,33 @@ m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
 It is believed equivalent, because the register is loaded again in every
 cycle in which ``split_valid_q`` is low, and every read of it is gated by
 ``split_valid_q``. No proof has been run yet, so the row is open.
+
+m58 sticks at zero the condition that picks the bank of the first lost error
+in ``yl2_csr_errlog``, so the lost address of bank 0 is taken whichever bank
+lost the error. It survived ``csr_regs``, because no test lost an error
+outside bank 0. The top-level test ``error_lost_banks`` clears the log and
+makes an error of one bank lost, for each bank in turn. In a round, 16 dirty
+lines of the bank are planted with an uncorrectable word in each beat, and
+cores 0 to 3 read them with ReadUncached while the fills of 16 misses of cores
+4 to 7 are answered with read errors. Rounds at memory latencies of 4 to 28
+cycles follow one another, each after a clear, until ``ERR_LOST_HI`` bit 31
+reads one, and the test fails when ten rounds lose nothing. The held address
+must be a line of the last round whose bits [7:6] give the bank, the log must
+hold an error of that round from that bank with the overflow bit set, and the
+bank must count 16 read hits, 32 misses and 32 uncorrectable beats in each
+round. After the loss in bank 3, rounds in bank 0 run without a clear until
+the error port of bank 0 shows a lost error, and the held address and the log
+must stay as they were. At seed 1 every bank lost an error in its first round,
+at a latency of 4 cycles. Losses of two banks in one round are not tested,
+because the address kept then depends on which loss reaches the log first, and
+the lowest bank wins only when both arrive in the same cycle.
+
+In the run of m58 the bound checker ``lost_address_taken`` of
+``yl2_csr_errlog_sva`` stopped the run in the round of bank 1, before the test
+read the registers. The same mutant built
+without that checker failed the test's own check of ``ERR_LOST_LO`` and
+``ERR_LOST_HI`` in the round of bank 1. The baseline and the mutated copy each
+built the default configuration at ``-O0``, for 231 and 207 CPU-seconds.
 
 Progress under traffic
 ----------------------

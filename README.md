@@ -199,9 +199,9 @@ Weaknesses found and not yet fixed:
 - `gnt_credit_steal` did not show the credit steal on the RTL before its fix;
   the steal was reached only in a formal cover trace. `gntn_starve` failed
   before its fix and passes after it.
-- No test reads the address of the first lost error (`ERR_LOST_LO`,
-  `ERR_LOST_HI`) after an error is lost; the registers are checked by two
-  bound checkers and their reset values by `csr_regs`.
+- `error_lost_banks` loses errors of one bank at a time. Losses of two banks
+  in one round are not tested, because the address kept depends on which
+  loss reaches the log first.
 - The inclusion check in both directions (`+incl_check`) runs on the entries
   of the test list that carry it, not on the error injection tests, which
   change the arrays by back door.
@@ -239,8 +239,6 @@ Weaknesses found and not yet fixed:
 - The Murphi models are cut down (two cores in the message model, one set and
   30 steps in the pipeline models), and under load the two pipeline models
   ran past five minutes (`doc/protocol_model.rst`).
-- Mutants: 57 rows in `make mutants` of the fresh-clone run, 53 killed, m53 proved
-  equivalent, m10 and m21 waived (`dv/mutants/waivers.txt`).
-- Mutant m58 survives and is listed in `dv/mutants/open.txt`: no test loses
-  an error of bank 1, 2 or 3, so the bank field of `ERR_LOST_HI` is never
-  checked with a lost error in it.
+- Mutants: 57 rows, 54 killed (53 in `make mutants` of the fresh-clone run
+  and m58 afterwards by `error_lost_banks`), m53 proved equivalent, m10 and
+  m21 waived (`dv/mutants/waivers.txt`).
