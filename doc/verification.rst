@@ -1832,3 +1832,63 @@ The memory model stores a garbage line (every word ``0xE44E`` above a
 sequence number) for a write answered with an error, because the memory value
 of such a line is undefined. The reference model stops checking the line at
 that B, and ``wb_b_error`` writes the line whole before it reads it again.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs and runs ``make lint`` first. It
+then runs ``make coverage``, which is ``make test`` with coverage on, then
+``make formal`` with as many proofs at once as there are cores, and
+``make mutants`` last, with ``make elab`` beside it. It needs Verilator 5.052,
+slang, Yosys with ``read_slang``, SymbiYosys with yices, bitwuzla and
+boolector, Icarus Verilog, ccache and a C compiler.
+
+Every Verilator C++ compile goes through ccache, whose cache is kept in
+``build/ccache``. A mutant row stops at its first failing case (``FAIL_FAST=1``
+for the unit scripts) and builds only the bench its row names. It is built
+with the flags of ``make coverage``, so only the files its fault changed are
+compiled again, and a unit testbench or top-level entry that passed in
+``make coverage`` on the same commit is not run again as the baseline. The
+fabric and lookup unit testbenches are compiled at ``-O0``. The top-level
+suite builds four configurations (the default build and the build with all
+four options left out, each at 512 and at 32 sets) once each. The 128-set runs
+are in ``dv/tests/soak.txt``. The code that runs every cycle is compiled at
+``-O1`` and the code that runs once at ``-O0``. The pieces of Verilator's
+symbol table are compiled as one file. The tests and the L1 model are static
+class methods, so Verilator compiles each of them once instead of inlining it
+at every call.
+
+Two runs of ``.ci/run`` on fresh clones were timed, each on an otherwise idle
+machine with an empty ``HOME``, the two-core run on commit 113fa63 and the
+eight-core run on one of the two commits before it, which differ from it only
+in the README. The two-core run was pinned
+with ``taskset -c 0,1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall time
+     - lint
+     - coverage
+     - formal
+     - mutants (elab beside)
+     - CPU-seconds
+   * - 8
+     - 32 min 13 s
+     - 42 s
+     - 747 s
+     - 602 s
+     - 542 s
+     - 9,532
+   * - 2
+     - 69 min 55 s
+     - 25 s
+     - 2,195 s
+     - 636 s
+     - 1,335 s (elab 303 s)
+     - 7,336
+
+Both runs gave the same results: every step passed, with the listed known
+issues (``mshr_retire:live`` undecided at its time limit, and the full points of
+``u_w_order`` and ``u_gntd_buf`` not hit).

@@ -78,26 +78,10 @@ protocol models `doc/protocol_model.rst` and the design review
 | `make pnr` | place and route of one bank at 128 sets for ASAP7, unit by unit (`UNIT=yl2_snoop` for one), and the report of each unit (not in CI, `syn/README.rst`) |
 | `make netlist-test`, `make netlist-reset` | synthesized unit netlists in the top-level testbench at 128 sets and `yl2_snoop` in the miss unit testbench, and `yl2_snoop` out of reset from X in Icarus Verilog (not in CI, `syn/README.rst`) |
 
-`.ci/run` installs the packages it needs and runs `make lint` first. It then
-runs `make coverage`, which is `make test` with coverage on, then `make formal`
-with as many proofs at once as there are cores, and `make mutants` last, with
-`make elab` beside it.
-It needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-yices, bitwuzla and boolector, Icarus Verilog, ccache and a C compiler.
-Every Verilator C++ compile goes through ccache, whose cache is kept in
-`build/ccache`. A mutant row stops at its first failing case (`FAIL_FAST=1`
-for the unit scripts) and builds only the bench its row names. It is built
-with the flags of `make coverage`, so only the files its fault changed are
-compiled again, and a unit testbench or top-level entry that passed in
-`make coverage` on the same commit is not run again as the baseline. The
-fabric and lookup unit testbenches are compiled at `-O0`. The
-top-level suite builds four configurations (the default build and the build
-with all four options left out, each at 512 and at 32 sets) once each. The
-128-set runs are in `dv/tests/soak.txt`.
-The code that runs every cycle is compiled at `-O1` and the code that runs
-once at `-O0`. The pieces of Verilator's symbol table are compiled as one
-file. The tests and the L1 model are static class methods, so
-Verilator compiles each of them once instead of inlining it at every call.
+`.ci/run` installs the packages it needs and runs `make lint`, `make coverage`
+(which is `make test` with coverage on), `make formal`, and `make mutants` with
+`make elab` beside it. Its steps and their cost are described under
+Continuous integration in the verification document.
 
 ## Measured results
 
@@ -105,8 +89,8 @@ Verilator compiles each of them once instead of inlining it at every call.
 |---|---|---|---|
 | hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.7 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
-| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.6% to 57.3% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
-| streaming misses as above, clean and dirty victims alternating set to set, prefetcher at its reset setting and off | 85% | 60.6% to 60.8% and 59.2% to 59.8% R busy per bank, writebacks 49.9% of reads | `make test`, `perf_stream_mixed`, `perf_stream_mixed_nopref` |
+| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.0% to 57.1% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
+| streaming misses as above, clean and dirty victims alternating set to set, prefetcher at its reset setting and off | 85% | 59.7% to 60.8% and 61.2% to 62.5% R busy per bank, writebacks 50.0% of reads (Streaming limit in the verification document) | `make test`, `perf_stream_mixed`, `perf_stream_mixed_nopref` |
 | one core reading 4,096 lines that hit in all four banks | none stated | 21.3 bytes per cycle | `make test`, `perf_read_one_core` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,595 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
@@ -116,129 +100,103 @@ Verilator compiles each of them once instead of inlining it at every call.
 | branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete; `mshr_retire:live` times out at 600 s (known issue); 602 s with eight at once in `.ci/run` | `make formal` |
-| `.ci/run` on a fresh clone, eight cores | 30 minutes | 32 minutes 13 seconds (lint 42 s, coverage 747 s, formal 602 s, mutants 542 s with elab beside it), 9,532 CPU-seconds in all, so about 80 minutes on two cores before any wait (not run there) | `.ci/run` |
+| `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | 32 minutes 13 seconds on eight cores (9,532 CPU-seconds), 69 minutes 55 seconds pinned to two cores (7,336 CPU-seconds), before the tests added since | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 
 ## Known issues
 
-Every failing test, missed target, unfinished feature and known weakness is
-listed here, one line each with its reason. Failing top-level runs and proofs
-are listed in `dv/tests/known_issues.txt` and do not fail `make test` or
+Each line gives an issue and its reason. Failing top-level runs and proofs are
+listed in `dv/tests/known_issues.txt` and do not fail `make test` or
 `make formal`.
 
 Failing runs and proofs:
 
-- `perf_stream`: 56.6% to 57.3% R busy per bank against 85%. Its dirty
-  victims come in whole passes over the sets, and in such a pass the 16 write
-  slots at the 60-cycle write latency allow at most 52% R busy, so the window
-  cannot pass 68% (Budgets in the microarchitecture document).
-- `perf_stream_mixed`, `perf_stream_mixed_nopref`: 60.6% to 60.8% and 59.2% to
-  59.8% R busy against 85%, with clean and dirty victims alternating set to
-  set. About 23 of the 32 miss entries are in use, core lanes are held without
-  a request credit in up to 29.7% of core cycles, and an entry lives 74 to 76
-  cycles, so even 32 entries kept full would give at most 84% to 87%.
-- `cover_error_lost`: memory errors alone cannot make an error of bank 0 lost,
-  because the memory error hold empties whenever no tag, state or data error
-  waits; the test is kept as written.
+- `perf_stream`: 56.0% to 57.1% R busy per bank against 85%. Its dirty victims
+  come in whole passes over the sets, and in such a pass the 16 write slots at
+  the 60-cycle write latency allow at most 52% R busy.
+- `perf_stream_mixed`, `perf_stream_mixed_nopref`: 59.7% to 60.8% and 61.2% to
+  62.5% R busy against 85%. A miss entry is held 74 to 76 cycles, so even 32
+  entries kept busy would give at most 84% to 87%, and T0 issues a lookup or
+  waits for the completion write queue in 88% to 99% of cycles (Streaming
+  limit in the verification document).
+- `cover_error_lost`: memory errors alone cannot make an error of bank 0 lost;
+  the test is kept as written, and `error_lost_banks` reaches the case.
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
-  cycles (the test's own figure) after flush-all starts with the memory
-  closed, so the forwards it looks for never start.
-- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fired in
-  bank 3 while a clean by set and way ran. The interface lifts the scrub bound
-  while maintenance waits for its lookups, and the checker now leaves those
-  cycles out; the entry has not been run since.
-- `random_small` at 32 sets, seed 31 (`+reach`), in the coverage build only:
-  a ReadShared returns without poison a beat that the reference model holds
-  poisoned since the test's error injection 1,700 cycles earlier. Not traced,
-  so a poison bit lost in the RTL is not ruled out.
+  cycles after flush-all starts with the memory closed, so the forwards it
+  looks for never start.
+- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fired in bank
+  3 during a clean by set and way; the checker has since been corrected and the
+  entry has not been run again.
+- `random_small` at 32 sets, seed 31, coverage build only: a ReadShared returns
+  without poison a beat that the reference model holds poisoned since the
+  test's error injection. Not traced, so a poison bit lost in the RTL is not
+  ruled out.
 - `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
-  entries does not finish its induction within 600 s (nor within 900 s with
-  yices or abc pdr).
+  entries does not finish its induction within 600 s.
 
 Targets and features not met:
 
-- Timing at 425 MHz: the last `make synth` (RTL of commit 3bd4737) has a worst
-  slack of -1,345 ps at the slow corner. The re-staged lookup pipeline that
-  is to close it is planned under Bank pipeline in the microarchitecture
-  document and checked with its pipeline model, and the RTL does not have it
-  yet (`syn/README.rst`).
-- The streaming target (the three entries above).
-- `make pnr`: six bank units are routed with every net routed and no DRC
-  violation, and none meets every timing check; the others have not
-  finished, most for lack of memory (`syn/README.rst`).
-- The units outside the banks are not laid out, and their area is not
-  reduced: the 32 grant data buffers of the core ports, about 12,000 cells
-  each in flops, are about a sixth of the design's cells.
-- No end-to-end bound holds under load (Response time in the interface
-  specification). The age check (`tb_age_check`) holds only requests that
-  find the block idle to their figures, and the 21-cycle eviction bound.
-  Under load, new requests wait at T0 behind replays and evictions and array
-  reads wait behind fills: in `gnt_credit_steal` read hits of core 0 waited up
-  to 21,765 cycles for their bank while other cores' misses were served.
-- `.ci/run` has not been timed pinned to two cores.
+- 425 MHz: the last `make synth` (RTL of commit 3bd4737) has a worst slack of
+  -1,345 ps at the slow corner. The re-staged lookup pipeline that is to close
+  it is planned in the microarchitecture document and not yet in the RTL.
+- The streaming target (above).
+- `make pnr`: the routed bank units have every net routed and no DRC
+  violation, and none meets every timing check; several have not finished
+  (`syn/README.rst`).
+- The units outside the banks are not laid out, and the 32 grant data buffers
+  of the core ports (about 12,000 cells each in flops) are about a sixth of the
+  design's cells.
+- No end-to-end bound holds under load: new requests wait at T0 behind replays
+  and evictions (read hits of core 0 waited up to 21,765 cycles in
+  `gnt_credit_steal`). The age check holds requests that find the block idle.
 - Coverage: the full points of the W order queue of `yl2_mem` and of a core's
-  grant data buffer were not hit. `cover_grant_buffers_full` fills a buffer by
-  the beat count it reads from the core port checker, and the two have not
-  been reconciled. Impossible bins are excluded by name with their reasons in
-  `dv/cov/exclusions.txt`.
+  grant data buffer are not hit.
+- Parked requests are replayed on any freed entry without holding it for them,
+  and a core's request to a bank without a credit holds its requests to the
+  other banks. A change that held freed entries for their waiters, chose
+  prefetches last at T0 and queued requests per bank in the core port reached
+  66.2% to 66.9% R busy in `perf_stream_mixed`, and was not landed.
 
 Weaknesses found and not yet fixed:
 
-- A change for the streaming target was built and reviewed and is not in
-  this release: parked requests woken with the freed miss or writeback entry
-  held for them, prefetches chosen last at T0, and a request queue per bank
-  in each core port. With it `perf_stream_mixed` reached 66.2% to 66.9% R busy
-  (71% to 72% before the review's fixes), and `amo_contention` seed 1 failed
-  the reference model (a ReadUnique of core 0 granted after three Atomics
-  that were granted in one cycle returned the value before the last of them),
-  which was not traced before the landing. The review also left two open
-  findings: a prefetch chosen last keeps a request slot of its core, and a
-  woken request whose core holds its grant ready low keeps its entry unused.
 - `gnt_credit_steal` did not show the credit steal on the RTL before its fix;
-  the steal was reached only in a formal cover trace. `gntn_starve` failed
-  before its fix and passes after it.
+  only a formal cover trace reached it. `gntn_starve` failed before its fix.
 - `error_lost_banks` loses errors of one bank at a time. Losses of two banks
-  in one round are not tested, because the address kept depends on which
+  in one round are not tested, because the address kept then depends on which
   loss reaches the log first.
-- The inclusion check in both directions (`+incl_check`) runs on the entries
-  of the test list that carry it, not on the error injection tests, which
-  change the arrays by back door.
-- The random tests inject memory R and B errors only at idle points, and avoid
-  a WriteUncached over a poisoned beat, whose outcome the interface does not
-  give.
-- The reference model sees a lookup only through the window from a request's
-  issue to its grant, so it accepts S or E for a ReadShared whose window
-  overlaps another core's request or eviction of the line, and it cannot tie a
-  snoop to the request that caused it.
+- The inclusion check in both directions (`+incl_check`) runs on the list
+  entries that carry it, not on the error injection tests, which change the
+  arrays by back door.
+- The random tests inject memory errors only at idle points and avoid a
+  WriteUncached over a poisoned beat, whose outcome the interface leaves open.
+- The reference model accepts S or E for a ReadShared whose window overlaps
+  another core's request or eviction of the line, and cannot tie a snoop to
+  the request that caused it.
 - The reference model places up to three writes in flight ahead of an Atomic
-  when no order fits otherwise. A grant showing two writes in flight in
-  opposite orders in different words is not detected, and about 1 in 400
-  random legal histories of eight overlapping operations is failed falsely.
+  when no order fits otherwise, so two writes seen in opposite orders in
+  different words are not detected, and about 1 in 400 random legal histories
+  of eight overlapping operations fails falsely.
 - T0 keeps a grant credit from new requests while a miss entry waits for one
-  of that destination (`ms_gntd_wait`), and that vector is computed in the
-  same cycle from the entries' state, so it lengthens the T0 pick path that
-  already fails timing; the re-staged pipeline plan does not include it yet.
-- The completion write bound of 25 cycles is asserted in simulation and not
-  proved.
+  (`ms_gntd_wait`), a vector computed in the same cycle, which lengthens the
+  failing T0 pick path.
+- The completion write bound of 25 cycles is asserted in simulation only.
 - The input queue's arrival order keeps one bit per pair of slots, exact only
   while slots are taken under credit.
-- The I/O port's wait for the next run's slot link cannot be reached; the
-  `link_in_time` assertion checks it in every run.
-- `pref_throttle` checks the throttle through the issued and dropped counts,
-  and the memory read check allows every line in the prefetcher's stride
-  reach without modelling its table.
+- The I/O port's wait for the next run's slot link cannot be reached
+  (`link_in_time` checks it in every run).
+- `pref_throttle` checks the throttle by the issued and dropped counts, and the
+  memory read check allows every line within the prefetcher's stride reach.
 - `flush_hot_set` checks completion; the per-set flush bound is asserted
   inside the banks only.
 - The lookup testbench models 16 writeback entries with four-bit indices.
 - In the (21,15) directory state code about 2.4% of double errors decode as
   the poison pattern, with the same outcome.
-- The ASAP7 platform's `fakeregfile_128x64.v` model does not match its LEF and
-  Liberty, so the project's own model follows the Liberty pins.
+- The ASAP7 `fakeregfile_128x64.v` model does not match its LEF and Liberty,
+  so the project's own model follows the Liberty pins.
 - The Murphi models are cut down (two cores in the message model, one set and
-  30 steps in the pipeline models), and under load the two pipeline models
-  ran past five minutes (`doc/protocol_model.rst`).
-- Mutants: 57 rows, 54 killed (53 in `make mutants` of the fresh-clone run
-  and m58 afterwards by `error_lost_banks`), m53 proved equivalent, m10 and
-  m21 waived (`dv/mutants/waivers.txt`).
+  30 steps in the pipeline models), and two ran past five minutes under load
+  (`doc/protocol_model.rst`).
+- Mutants: 57 rows, 54 killed (m58 by `error_lost_banks` after the fresh-clone
+  run), m53 proved equivalent, m10 and m21 waived (`dv/mutants/waivers.txt`).
