@@ -1637,9 +1637,9 @@ whose line no unit testbench reaches name one entry of the top-level list.
 Such a row builds the configuration of its entry once, with
 ``MUTANT_BUILD_JOBS`` compile jobs, and runs only that entry. The baselines of
 these entries share one unmodified copy, which builds each configuration once.
-m38 is the only such row, because the fabric testbench, which builds
-``yl2_top`` around bank models, leaves out the I/O port whose request lane the
-row breaks. m37, m43 and m44 moved from top-level entries to the fabric
+m38, m57, m58 and m59 are such rows. For m38 the reason is that the fabric
+testbench, which builds ``yl2_top`` around bank models, leaves out the I/O
+port whose request lane the row breaks. m37, m43 and m44 moved from top-level entries to the fabric
 testbench, which now has a register map case and a second build without the
 prefetcher.
 
@@ -1666,7 +1666,7 @@ m49   cport   control fabric                       killed (random, seed 1)
 m50   top     control fabric                       killed (random, seed 1)
 m51   top     data    fabric                       killed (random, seed 1)
 m52   iop     control fabric, I/O port bench       killed (directed, seed 1)
-m53   iop     data    fabric, I/O port bench       survived, open
+m53   iop     data    fabric, I/O port bench       survived, proved equivalent
 m58   csr     control ``error_lost_banks``         killed (seed 1)
 ===== ======= ======= ============================ ===============================
 
@@ -1692,7 +1692,9 @@ the target.
 m53 sets the reset value of ``split_index_q`` in ``yl2_iop_rd`` to all ones.
 It is believed equivalent, because the register is loaded again in every
 cycle in which ``split_valid_q`` is low, and every read of it is gated by
-``split_valid_q``. No proof has been run yet, so the row is open.
+``split_valid_q``. ``dv/mutants/eqy/run.sh m53`` proves it by k-induction at
+depth 2 on a miter of the original and the mutated unit
+(``dv/mutants/equivalent.txt``).
 
 m58 sticks at zero the condition that picks the bank of the first lost error
 in ``yl2_csr_errlog``, so the lost address of bank 0 is taken whichever bank
