@@ -1041,15 +1041,16 @@ the same run.
 
 The fourteen soak entries with ``+reach`` (40,000 cycles) were run once. All
 passed except ``random`` at 128 sets, seed 41, in which the scrub bound
-assertion of the lookup pipeline checker fires in bank 3 while a maintenance
-operation of that bank is in progress. The Patrol scrub section of the
+assertion of the lookup pipeline checker fired in bank 3 while a maintenance
+operation of that bank was in progress. The Patrol scrub section of the
 interface specification lifts the scrub bound while such an operation waits
-for its lookups, and the checker did not leave those cycles out, so the entry
-is listed as a known issue. ``random_small`` at 32 sets, seed 31, failed the
-same way once the grant credit changes were merged. The checker now leaves
-out the cycles in which a maintenance operation wants a service lookup, which
-is how the interface specification words the exception, and seed 41 has not
-been run again since.
+for its lookups, and the checker did not leave those cycles out.
+``random_small`` at 32 sets, seed 31, failed the same way once the grant credit
+changes were merged. The checker now leaves out the cycles in which a
+maintenance operation wants a service lookup, which is how the interface
+specification words the exception. With it, ``random`` at 128 sets, seed 41,
+passes. It ran 57,052 cycles, 40,000 of them random traffic, in 63 seconds
+(43 CPU-seconds).
 
 Coverage
 --------

@@ -145,10 +145,6 @@ Failing runs and proofs:
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
   cycles (the test's own figure) after flush-all starts with the memory
   closed, so the forwards it looks for never start.
-- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fired in
-  bank 3 while a clean by set and way ran. The interface lifts the scrub bound
-  while maintenance waits for its lookups, and the checker now leaves those
-  cycles out; the entry has not been run since.
 - `random_small` at 32 sets, seed 31 (`+reach`), in the coverage build only:
   a ReadShared returns without poison a beat that the reference model holds
   poisoned since the test's error injection 1,700 cycles earlier. Not traced,
