@@ -12,6 +12,7 @@
   localparam int RANDOM_EVENT_DATA_POISONED = 14;
   localparam int RANDOM_SCRUB_SETS = 24;
   localparam int RANDOM_WORD_BITS = 39;
+  localparam int RANDOM_FLIP_WAIT = 400;
   localparam int RANDOM_MNT_CLEAN = 1;
   localparam int RANDOM_MNT_INVALIDATE = 2;
   localparam int RANDOM_MNT_CLEAN_INVALIDATE = 3;
@@ -54,6 +55,12 @@
   int random_pref_writes = 0;
   bit random_flipped[logic [41:0]];
 
+  // EvictDirty data of the line a double flip is made in
+  logic [41:0] random_flip_line = '0;
+  bit random_flip_watch = 1'b0;
+  bit random_flip_seen = 1'b0;
+  logic [511:0] random_flip_data = '0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int core = 0; core < CORES; core++) begin
@@ -71,6 +78,11 @@
         end
         if (opcode == OPC_ATOMIC && core_req_amo_op[core*4+:4] < 4'd9)
           random_atomics[2*core_req_amo_op[core*4+:4]+core_req_amo_size[core]]++;
+        if (random_flip_watch && opcode == OPC_EVICT_DIRTY &&
+            core_req_addr[core*48+6+:42] == random_flip_line) begin
+          random_flip_data[256*int'(core_req_last[core])+:256] = core_req_data[core*256+:256];
+          if (core_req_last[core]) random_flip_seen = 1'b1;
+        end
       end
       for (int bank = 0; bank < BANKS; bank++) begin
         if (m_axi_rvalid[bank] && m_axi_rready[bank] &&
@@ -325,15 +337,38 @@
       logic [DIR_BITS-1:0] dir;
       line = fresh_line();
       core = int'($urandom_range(CORES - 1));
+      random_flip_line = line;
+      random_flip_seen = 1'b0;
+      random_flip_watch = 1'b1;
       push(core, CMD_STORE, {line, 3'($urandom_range(7)), 3'd0});
       push(core, CMD_EVICT, {line, 6'd0});
       wait_core(core);
       wait_idle(20);
+      random_flip_watch = 1'b0;
       if (!dir_lookup(line, way, dir) || !dir[2] || dir[10:3] != '0) begin
         $display("RANDOM note: line %h not dirty and unshared in the L2 before the double flip",
                  {line, 6'd0});
         return;
       end
+      if (!random_flip_seen) begin
+        $display("RANDOM note: no EvictDirty of line %h seen before the double flip",
+                 {line, 6'd0});
+        return;
+      end
+
+      // The EvictDirty's array write can still be queued behind patrol scrub reads of its
+      // sub-bank when the ports have gone quiet, and it would overwrite the flipped word, so the
+      // flip waits until the array holds the evicted data.
+      for (int waited = 0; data_line(line, way) != random_flip_data; waited++) begin
+        if (waited == RANDOM_FLIP_WAIT) begin
+          yl2_ref_fail(-1, longint'({line, 6'd0}), $sformatf(
+                       "array copy differs from the EvictDirty data %0d cycles after idle",
+                       RANDOM_FLIP_WAIT));
+          return;
+        end
+        @(posedge clk);
+      end
+
       beat  = int'($urandom_range(1));
       word  = int'($urandom_range(7));
       first = int'($urandom_range(RANDOM_WORD_BITS - 1));
