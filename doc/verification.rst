@@ -859,8 +859,11 @@ idle, and the core stores to the line at once, so the poison reaches memory
 through a dirty writeback. The SLVERR write response is given to the
 writeback of a dedicated dirty line cleaned through ``MNT_CMD``, and a core
 then writes the whole line, so the test does not depend on what memory keeps
-after an error. A double-bit flip goes into a dirty line that no L1 holds. The
-model is told of every poisoned beat, and lines holding injected poison take
+after an error. A double-bit flip goes into a dirty line that no L1 holds. It
+is made only once the data array holds the data of the line's EvictDirty,
+because that write can still wait in its sub-bank queue behind patrol scrub
+reads after the ports have gone quiet, and it would then overwrite the flipped
+word. The model is told of every poisoned beat, and lines holding injected poison take
 no WriteUncached, because the outcome of a write over a poisoned beat is not
 stated. A line takes at most one flip, and no flip goes into a line holding
 poison.

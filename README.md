@@ -145,10 +145,6 @@ Failing runs and proofs:
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
   cycles (the test's own figure) after flush-all starts with the memory
   closed, so the forwards it looks for never start.
-- `random_small` at 32 sets, seed 31 (`+reach`), in the coverage build only:
-  a ReadShared returns without poison a beat that the reference model holds
-  poisoned since the test's error injection 1,700 cycles earlier. Not traced,
-  so a poison bit lost in the RTL is not ruled out.
 - `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
   entries does not finish its induction within 600 s (nor within 900 s with
   yices or abc pdr).
