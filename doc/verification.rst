@@ -1072,8 +1072,11 @@ idle, and the core stores to the line at once, so the poison reaches memory
 through a dirty writeback. The SLVERR write response is given to the
 writeback of a dedicated dirty line cleaned through ``MNT_CMD``, and a core
 then writes the whole line, so the test does not depend on what memory keeps
-after an error. A double-bit flip goes into a dirty line that no L1 holds. The
-model is told of every poisoned beat, and lines holding injected poison take
+after an error. A double-bit flip goes into a dirty line that no L1 holds. It
+is made only once the data array holds the data of the line's EvictDirty,
+because that write can still wait in its sub-bank queue behind patrol scrub
+reads after the ports have gone quiet, and it would then overwrite the flipped
+word. The model is told of every poisoned beat, and lines holding injected poison take
 no WriteUncached, because the outcome of a write over a poisoned beat is not
 stated. A line takes at most one flip, and no flip goes into a line holding
 poison.
@@ -1226,15 +1229,16 @@ the same run.
 
 The fourteen soak entries with ``+reach`` (40,000 cycles) were run once. All
 passed except ``random`` at 128 sets, seed 41, in which the scrub bound
-assertion of the lookup pipeline checker fires in bank 3 while a maintenance
-operation of that bank is in progress. The Patrol scrub section of the
+assertion of the lookup pipeline checker fired in bank 3 while a maintenance
+operation of that bank was in progress. The Patrol scrub section of the
 interface specification lifts the scrub bound while such an operation waits
-for its lookups, and the checker did not leave those cycles out, so the entry
-is listed as a known issue. ``random_small`` at 32 sets, seed 31, failed the
-same way once the grant credit changes were merged. The checker now leaves
-out the cycles in which a maintenance operation wants a service lookup, which
-is how the interface specification words the exception, and seed 41 has not
-been run again since.
+for its lookups, and the checker did not leave those cycles out.
+``random_small`` at 32 sets, seed 31, failed the same way once the grant credit
+changes were merged. The checker now leaves out the cycles in which a
+maintenance operation wants a service lookup, which is how the interface
+specification words the exception. With it, ``random`` at 128 sets, seed 41,
+passes. It ran 57,052 cycles, 40,000 of them random traffic, in 63 seconds
+(43 CPU-seconds).
 
 Coverage
 --------

@@ -126,13 +126,6 @@ Failing runs and proofs:
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
   cycles after flush-all starts with the memory closed, so the forwards it
   looks for never start.
-- `random` at 128 sets, seed 41 (soak list): `a_scrub_set_bound` fired in bank
-  3 during a clean by set and way; the checker has since been corrected and the
-  entry has not been run again.
-- `random_small` at 32 sets, seed 31, coverage build only: a ReadShared returns
-  without poison a beat that the reference model holds poisoned since the
-  test's error injection. Not traced, so a poison bit lost in the RTL is not
-  ruled out.
 - `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
   entries does not finish its induction within 600 s.
 
