@@ -162,6 +162,11 @@ Weaknesses found and not yet fixed:
 - The inclusion check in both directions (`+incl_check`) runs on the list
   entries that carry it, not on the error injection tests, which change the
   arrays by back door.
+- The back-door single-bit flips of `single_flips` and `scrub_window` do not
+  wait for a queued array write of the location, which can overwrite a flip
+  and lower the corrected count (`double_flip` waits for it). A queued array
+  write can wait about 27 cycles behind patrol scrub reads, and no bound is
+  stated for that wait.
 - The random tests inject memory errors only at idle points and avoid a
   WriteUncached over a poisoned beat, whose outcome the interface leaves open.
 - The reference model accepts S or E for a ReadShared whose window overlaps
