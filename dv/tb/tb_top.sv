@@ -866,6 +866,7 @@ module tb_top;
   `include "wb_tests.svh"
   `include "progress_tests.svh"
   `include "cover_tests.svh"
+  `include "wrorder_tests.svh"
 
   initial begin
     int value;
