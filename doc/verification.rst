@@ -1157,7 +1157,10 @@ issues) and every unit testbench.
      - 90%
 
 The report names the three unhit points: a lost error, and the full points of
-the W order queue of ``yl2_mem`` and of a core's grant data buffer. It also
+the W order queue of ``yl2_mem`` and of a core's grant data buffer. The two
+full points were reached later by ``cover_write_order_flush`` and
+``cover_grant_buffer_depth`` in a coverage build of the default configuration
+running those tests alone (Cover points below). The report also
 named, in the run before, one excluded bin that was hit (a ReadShared
 finding all eight sharer bits set), so that exclusion was wrong and is
 removed. SnoopDowngrade to two or
@@ -1269,8 +1272,8 @@ interface specification, rather than read from the decision.
    * - full, refused push and empty again of every ``yl2_fifo``, empty and
        refilled of every ``yl2_credit``
      - ``yl2_lib_cov.sv``
-     - the library modules' ports, one point per instance path, with generate
-       loop indices merged
+     - the library modules' ports, one point per specialization of the
+       checker (see the end of this section)
 
 The cases of the design review are observed by these points.
 
@@ -1370,7 +1373,8 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        bank grants it four lines, then cores 1 to 3 hold it low while every
        bank sends each of them four ReadUncached lines
      - every request served once, and at each of the four cores a grant data
-       buffer that held four lines (beats counted by the core port checker)
+       buffer that held eight beats by the count of the core port checker.
+       That count equals the buffer's own, so the buffer is full then.
    * - ``cover_data_mixed_beat``
      - one correctable and one uncorrectable word in one beat
      - poisoned beat, both counters, the corrected word in the array (failed
@@ -1387,6 +1391,25 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
      - every ReadUncached granted once, flush-all done, memory afterwards,
        the peak and full cycles of the W order queue printed (fails, listed:
        20 of the 32 lines are still present 300 cycles into the flush)
+   * - ``cover_write_order_flush``
+     - flush-all moves 32 dirty lines of bank 0 into the writeback buffer
+       while its memory is closed, waiting as long as the walk's bound allows,
+       and every core then reads them with ReadUncached, 16 reads each. The
+       memory opens at the first grant and answers B one cycle after the
+       data. The forwards leave the W beats one read cycle in three, and a
+       slot freed by a written line takes a new AW before the next line leaves
+       the W order queue, so the queue fills. With B after 20 cycles it peaks
+       at 13 places.
+     - every line moved within the bound, every read granted, at least one
+       granted before the B of its line, the W order queue full at least once,
+       flush-all done, memory afterwards
+   * - ``cover_grant_buffer_depth``
+     - core 0 holds ``core_gnt_ready`` low while bank 1 has
+       ``YL2_GNTD_SLOTS`` + 2 of its loads to grant, in the default
+       configuration and in the one without options
+     - the buffer of bank 1 holds exactly ``2 * YL2_GNTD_SLOTS`` beats and is
+       full, never more, and every load is served once the core takes its
+       grants
    * - ``cover_error_lost``
      - R and B errors of 24 misses with dirty victims at once
      - the lost flag of the error log (fails, listed)
@@ -1414,6 +1437,19 @@ counts of the first and one sample that neither made. ``yl2_bank_cov`` and ``yl2
 take the bank number as the parameter ``BANK``, so each bank is its own
 specialization and the data file sums the four. A ``cover property`` inside a
 generate loop is one point for all iterations.
+
+A ``cover property`` of a module with several instances is likewise written as
+one point per specialization, named by the start and end that the paths of its
+instances share. The name therefore depends on the configuration. The full
+point of the grant data buffers is
+``tb_top.u_top.gen_*].u_gntd_buf.u_fifo_cov.fifo_full`` in the builds with
+the I/O port, whose own grant data buffers share the specialization, and it
+takes the path of the core ports alone in the builds without it. The report
+keys points by name, so each name counts as a point of its own and must be
+hit in a configuration that has it. ``cover_grant_buffer_depth`` is listed in
+the default configuration and in the one without options for this reason.
+Before it, ``cover_grant_buffers_full`` filled the buffers only in the default
+configuration, and the name of the builds without options stayed unhit.
 
 Mutants
 -------

@@ -178,10 +178,17 @@ Targets and features not met:
   reads wait behind fills: in `gnt_credit_steal` read hits of core 0 waited up
   to 21,765 cycles for their bank while other cores' misses were served.
 - `.ci/run` has not been timed pinned to two cores.
-- Coverage: the full points of the W order queue of `yl2_mem` and of a core's
-  grant data buffer were not hit. `cover_grant_buffers_full` fills a buffer by
-  the beat count it reads from the core port checker, and the two have not
-  been reconciled. Impossible bins are excluded by name with their reasons in
+- Coverage: the figure above predates `cover_write_order_flush` and
+  `cover_grant_buffer_depth`, which reach the full points of the W order queue
+  of `yl2_mem` and of a core's grant data buffer. Both were shown hit in a
+  coverage build of the default configuration running these tests alone, and
+  `make coverage` has not been run since. The grant data buffer point was
+  already hit there by `cover_grant_buffers_full`. Verilator names the point
+  differently in the builds without the I/O port, and the report counts each
+  name apart, so the unhit name must have been that of those builds.
+  `cover_grant_buffer_depth` is therefore also listed without options, and
+  any other point whose instances differ between configurations is split the
+  same way. Impossible bins are excluded by name with their reasons in
   `dv/cov/exclusions.txt`.
 
 Weaknesses found and not yet fixed:
