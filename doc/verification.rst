@@ -1159,8 +1159,9 @@ issues) and every unit testbench.
 The report names the three unhit points: a lost error, and the full points of
 the W order queue of ``yl2_mem`` and of a core's grant data buffer. The two
 full points were reached later by ``cover_write_order_flush`` and
-``cover_grant_buffer_depth`` in a coverage build of the default configuration
-running those tests alone (Cover points below). The report also
+``cover_grant_buffer_depth`` in coverage builds of the default configuration
+and of the one without options running those tests alone (Cover points
+below). The report also
 named, in the run before, one excluded bin that was hit (a ReadShared
 finding all eight sharer bits set), so that exclusion was wrong and is
 removed. SnoopDowngrade to two or
@@ -1443,10 +1444,10 @@ one point per specialization, named by the start and end that the paths of its
 instances share. The name therefore depends on the configuration. The full
 point of the grant data buffers is
 ``tb_top.u_top.gen_*].u_gntd_buf.u_fifo_cov.fifo_full`` in the builds with
-the I/O port, whose own grant data buffers share the specialization, and it
-takes the path of the core ports alone in the builds without it. The report
-keys points by name, so each name counts as a point of its own and must be
-hit in a configuration that has it. ``cover_grant_buffer_depth`` is listed in
+the I/O port, whose own grant data buffers share the specialization, and
+``tb_top.u_top.gen_cport[*].u_gntd_buf.u_fifo_cov.fifo_full`` in the builds
+without it. The report keys points by name, so each name counts as a point
+of its own and must be hit in a configuration that has it. ``cover_grant_buffer_depth`` is listed in
 the default configuration and in the one without options for this reason.
 Before it, ``cover_grant_buffers_full`` filled the buffers only in the default
 configuration, and the name of the builds without options stayed unhit.

@@ -180,16 +180,16 @@ Targets and features not met:
 - `.ci/run` has not been timed pinned to two cores.
 - Coverage: the figure above predates `cover_write_order_flush` and
   `cover_grant_buffer_depth`, which reach the full points of the W order queue
-  of `yl2_mem` and of a core's grant data buffer. Both were shown hit in a
-  coverage build of the default configuration running these tests alone, and
-  `make coverage` has not been run since. The grant data buffer point was
-  already hit there by `cover_grant_buffers_full`. Verilator names the point
-  differently in the builds without the I/O port, and the report counts each
-  name apart, so the unhit name must have been that of those builds.
-  `cover_grant_buffer_depth` is therefore also listed without options, and
-  any other point whose instances differ between configurations is split the
-  same way. Impossible bins are excluded by name with their reasons in
-  `dv/cov/exclusions.txt`.
+  of `yl2_mem` and of a core's grant data buffer. Both were shown hit in
+  coverage builds of the default configuration and of the one without options
+  running these tests alone, and `make coverage` has not been run since. The
+  grant data buffer point was already hit in the default build by
+  `cover_grant_buffers_full`. Verilator names the point differently in the
+  builds without the I/O port, and the report counts each name apart, so the
+  name of those builds was the unhit one. `cover_grant_buffer_depth` is
+  therefore also listed without options, and any other point whose instances
+  differ between configurations is split the same way. Impossible bins are
+  excluded by name with their reasons in `dv/cov/exclusions.txt`.
 
 Weaknesses found and not yet fixed:
 
