@@ -867,6 +867,7 @@ module tb_top;
   `include "progress_tests.svh"
   `include "cover_tests.svh"
   `include "errlost_tests.svh"
+  `include "wrorder_tests.svh"
 
   initial begin
     int value;

@@ -144,8 +144,6 @@ Targets and features not met:
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
   and evictions (read hits of core 0 waited up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
-- Coverage: the full points of the W order queue of `yl2_mem` and of a core's
-  grant data buffer are not hit.
 - Parked requests are replayed on any freed entry without holding it for them,
   and a core's request to a bank without a credit holds its requests to the
   other banks. A change that held freed entries for their waiters, chose
@@ -167,6 +165,9 @@ Weaknesses found and not yet fixed:
   and lower the corrected count (`double_flip` waits for it). A queued array
   write can wait about 27 cycles behind patrol scrub reads, and no bound is
   stated for that wait.
+- The coverage report keys cover points by name, and Verilator names a point
+  of a cover module by the instances it covers, so a point whose instances
+  differ between configurations is counted once per name.
 - The random tests inject memory errors only at idle points and avoid a
   WriteUncached over a poisoned beat, whose outcome the interface leaves open.
 - The reference model accepts S or E for a ReadShared whose window overlaps
