@@ -96,6 +96,7 @@ Continuous integration in the verification document.
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
+| the routed configuration (128 sets): the nine 128-set entries of the soak list, `random`, `random_small`, `flush_idle`, `flush_traffic`, `io_random` and `io_random_small` | pass | 9 of 9 pass, at commit c0c675d | `make soak` (its `SETS=128` lines) |
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,318 of 3,347 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
