@@ -606,14 +606,30 @@
       TAKE_BOUND + (DATA_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) +
       (GNTN_REFUSAL_BOUND + 1) * (ARB_WAIT + 1) + 2 * ARB_WAIT;
 
-  wire [16:0] elapsed_sum = snp_req_elapsed + snp_held_elapsed + snp_out_elapsed + rd_req_elapsed +
-      rd_held_elapsed + fill_elapsed + close_elapsed + cmp_req_elapsed + cmp_held_elapsed +
-      cmp_out_elapsed + take_elapsed + dreq_req_elapsed + dreq_held_elapsed + gntn_req_elapsed +
-      gntn_held_elapsed + rls_elapsed + retire_elapsed;
+  // counts and pending flags of the steps, in order
+  wire [16:0] step_elapsed[17];
+  assign step_elapsed[0] = {5'd0, snp_req_elapsed};
+  assign step_elapsed[1] = {5'd0, snp_held_elapsed};
+  assign step_elapsed[2] = {5'd0, snp_out_elapsed};
+  assign step_elapsed[3] = {5'd0, rd_req_elapsed};
+  assign step_elapsed[4] = {5'd0, rd_held_elapsed};
+  assign step_elapsed[5] = {5'd0, fill_elapsed};
+  assign step_elapsed[6] = {5'd0, close_elapsed};
+  assign step_elapsed[7] = {5'd0, cmp_req_elapsed};
+  assign step_elapsed[8] = {5'd0, cmp_held_elapsed};
+  assign step_elapsed[9] = {5'd0, cmp_out_elapsed};
+  assign step_elapsed[10] = {3'd0, take_elapsed};
+  assign step_elapsed[11] = {5'd0, dreq_req_elapsed};
+  assign step_elapsed[12] = {5'd0, dreq_held_elapsed};
+  assign step_elapsed[13] = {5'd0, gntn_req_elapsed};
+  assign step_elapsed[14] = {5'd0, gntn_held_elapsed};
+  assign step_elapsed[15] = {5'd0, rls_elapsed};
+  assign step_elapsed[16] = {5'd0, retire_elapsed};
 
-  wire some_pending = u_mshr.u_ctl.want_snp[pick] || snp_held || snp_out_q[pick] ||
-      u_mshr.u_ctl.want_rd[pick] || rd_held || rd_out_q[pick] || closing || want_cmp || cmp_held ||
-      cmp_out_q[pick] || take_pending || want_dreq || want_gntn || busy || want_rls || want_retire;
+  wire [16:0] step_pending = {want_retire, want_rls, act && busy && !gdat, want_gntn, act && busy && gdat,
+      want_dreq, take_pending, cmp_out_q[pick], cmp_held, want_cmp, closing, rd_out_q[pick], rd_held,
+      u_mshr.u_ctl.want_rd[pick], snp_out_q[pick], snp_held, u_mshr.u_ctl.want_snp[pick]};
+  wire some_pending = |step_pending;
 
   // cycles since the chosen entry was allocated
   reg [16:0] age_q;
@@ -621,6 +637,30 @@
     if (!rst_n) age_q <= 17'd0;
     else if (start) age_q <= 17'd0;
     else if (act && age_q != 17'h1ffff) age_q <= age_q + 17'd1;
+  end
+
+  // Cycles since allocation in which one of the steps 0 to k is pending. Each count exceeds the one
+  // before by at most the count of step k, so the age meets the sum of the step counts one step at
+  // a time. A single comparison with the sum holds too, but its induction step does not finish.
+  wire [16:0] covered[17];
+  genvar k;
+  for (k = 0; k < 17; k = k + 1) begin : gen_step
+    reg [16:0] covered_q;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) covered_q <= 17'd0;
+      else if (start) covered_q <= 17'd0;
+      else if (|step_pending[k:0]) covered_q <= covered_q + 17'd1;
+    end
+    assign covered[k] = covered_q;
+
+    wire [17:0] below = k == 0 ? 18'd0 : {1'b0, covered[k == 0 ? 0 : k - 1]};
+
+    always @(*) begin
+      if (check) begin
+        covered_by_step : assert ({1'b0, covered_q} <= below + {1'b0, step_elapsed[k]});
+        covered_within_age : assert (covered_q <= age_q);
+      end
+    end
   end
 
   always @(*) begin
@@ -633,7 +673,7 @@
 
       // every cycle of an entry is a cycle of a pending step
       entry_progresses : assert (!act || some_pending);
-      age_within_steps : assert (age_q <= elapsed_sum);
+      age_covered : assert (age_q <= covered[16]);
 
       // records of the environment bounds
       fill_in_time : assert (fill_age_q <= FILL_BOUND);
