@@ -18,11 +18,12 @@ I/O read order and I/O grant harnesses read the design through the file list
 scripts.
 
 The times in the table are wall times of one run of every proof with
-``JOBS=2 dv/formal/run.sh`` on a shared eight-core machine at a load average
-of 19 to 30. The run took 1,179 s of wall time for 25 proofs, against an aim
-of five minutes on two cores, so the aim is missed, mostly by the 17 crossbar
-tasks. The I/O write order proof uses bitwuzla because yices did not finish
-its induction step within 900 s.
+``JOBS=4 make formal`` on a shared eight-core machine at a load average of
+about 18. The run took 310 s of wall time for 25 proofs, most of it the
+``live`` task of ``mshr_retire`` (292 s). The proofs' wall times add up to
+1,131 s, so the aim of five minutes on two cores is probably still missed.
+The I/O write order proof uses bitwuzla because yices did not finish its
+induction step within 900 s.
 
 A property is written in the harness as an immediate assertion over the
 harness's own history registers, as ``read_slang`` requires. The same property
@@ -32,14 +33,6 @@ close by induction of depth 1 state their properties and helper assertions in
 combinational blocks, so an assertion holds in the step it describes. Every
 helper assertion is a fact of the design and is also asserted in the bound
 checker, except where it only ties the harness's own records to the unit.
-
-That run was made before the credit take of the ``live`` task had its
-ranking, when the task failed in 119 s. With the ranking it runs to the time
-limit, which adds about 480 s of one job. The three ``mshr_retire`` tasks
-were run again on their own afterwards with ``PROOFS='mshr_retire' JOBS=2
-dv/formal/run.sh``, and their times in the table come from that run
-(at a load average of 1 to 5, with ``live`` still undecided at its limit on
-the quiet machine).
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -56,61 +49,61 @@ the quiet machine).
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_cport``, ``yl2_credit``
      - abc pdr
      - complete
-     - 111 to 158 each
+     - 38 to 54 each
    * - ``xbar_credit:request_io``
      - request credits of the I/O port are neither lost nor duplicated
      - ``yl2_xbar``, ``yl2_xbar_lane``, ``yl2_iop_issue``, ``yl2_credit``
      - abc pdr
      - complete
-     - 148
+     - 54
    * - ``xbar_credit:response_core0`` to ``response_core7``
      - snoop, grant-with-data and grant credits of each core are neither lost
        nor duplicated, one task per core
      - ``yl2_xbar``, ``yl2_cport``, ``yl2_credit``, ``yl2_fifo``
      - smtbmc yices, k-induction of depth 3
      - complete
-     - 38 to 48 each
+     - 17 to 23 each
    * - ``snoop_order``
      - a snoop reaches a core after every grant that the bank issued to that
        core before the snoop left
      - ``yl2_snoop``, ``yl2_xbar``
      - smtbmc yices, k-induction of depth 4
      - complete
-     - 16
+     - 7
    * - ``iop_order``
      - a B response answers the oldest open write of its ID, and only once all
        its lines are granted
      - ``yl2_iop_wr``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc bitwuzla, k-induction of depth 3
      - complete
-     - 107
+     - 50
    * - ``iop_read_order``
      - R beats answer the oldest open read of their ID
      - ``yl2_iop_rd``, ``yl2_iop_table``, ``yl2_fifo``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 144
+     - 59
    * - ``mshr_unique``
      - no two miss entries hold one line, victim lines counted until their
        completion
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 118
+     - 42
    * - ``mshr_retire:bound``
      - a miss entry retires within 6 counted cycles of its last fill beat
        (Retirement bound below)
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 15
+     - 40
    * - ``mshr_retire:live``
      - an allocated miss entry retires within 9,193 cycles under the
        environment bounds of Progress of the miss entries below
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
-     - fails, undecided at the time limit
-     - 600
+     - complete
+     - 292
    * - ``mshr_retire:limits``
      - the completion, credit take, array read, dataless grant, release and
        retirement arbiters each choose another entry at most 32 times while
@@ -118,7 +111,7 @@ the quiet machine).
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 9
+     - 30
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -126,7 +119,7 @@ the quiet machine).
      - ``yl2_iop_gnt``, ``yl2_fifo``, ``yl2_rr_arb``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 35
+     - 18
 
 Credits
 ~~~~~~~
@@ -396,8 +389,8 @@ that it retires within 9,193 cycles (``retires_in_time``). The entry's life
 is split into the steps of the table below. The harness counts, per step, the
 cycles in which the step is pending, and the entry is in at least one pending
 step in every cycle until it retires (``entry_progresses``), so its age never
-exceeds the sum of the counts (``age_within_steps``). Steps run side by side,
-so the sum is loose. Each count other than that of the credit take is
+exceeds the sum of the counts. Steps run side by side, so the sum is loose.
+Each count other than that of the credit take is
 bounded by the module ``yl2_live_wait_formal``, which asserts its own
 ranking:
 
@@ -440,7 +433,18 @@ ranking:
      - ``want_rls``, ``want_retire``
      - 33, 33
 
-The environment is bound as follows. A refusal run counts the consecutive
+The sum is taken one step at a time. For each step k, in the order of the
+table, the harness counts the cycles in which one of the steps up to k is
+pending. Each of these counts exceeds the one before by at most the count of
+step k (``covered_by_step``) and never exceeds the entry's age
+(``covered_within_age``), and the age never exceeds the last of them
+(``age_covered``). At most three counters take part in each of these
+relations, so the induction step stays small. A single comparison of the age
+with the sum of the 17 counts also holds, but its induction step did not
+finish within 600 s.
+
+Besides the assumptions of the ``bound`` task (Retirement bound above), the
+environment is bound as follows. A refusal run counts the consecutive
 cycles in which an output register is loaded and its ready is low. Bounds
 that the design itself provides are asserted where the last column says, and
 the others are assumptions about the memory, the snoop unit, the write queue
@@ -519,14 +523,16 @@ than 198 cycles (``episode_ranked``), and the wait at most 35 episodes
 the first beats at the port through the harness's records of every read
 (``gen_read``), so a second beat is never taken for a first.
 
-The task does not finish. With bitwuzla the induction step was still running
-at the 600 s limit of ``make formal``, so the proof fails as undecided, and
-runs by hand with yices and with abc pdr did not finish within 900 s either.
-Before the credit take had its ranking, the induction failed at that step
-within a minute, and with the step's rank left open by hand the only
-assertion that failed was ``age_within_steps``, on the saturated count of
-that step. Every other step bound and ``entry_progresses`` held by induction
-then, so the credit take is the step whose proof is open.
+The step bounds, the ranking of the credit take and the counts of the sum
+are proved in the task together with ``retires_in_time``, so none of them is
+assumed. Only the comparison of the age with the sum made the induction step
+slow. In a split into four tasks by hand, each proving its own assertions and
+assuming the others one cycle late, every part closed within about two
+minutes except that comparison, which ran to 600 s. With the counts of the
+sum in its place the whole task closes (table above). With the
+credit take arbiter's pointer held still, the induction fails at the take
+arbiter's pass limit, and with the release requested only while a snoop is
+outstanding, it fails at ``entry_progresses``.
 
 The cover run ``dv/formal/trial/mshr_take_cover.sby`` (smtbmc yices, depth
 16, about a minute, run before the credit take had its ranking) reaches, at

@@ -115,7 +115,7 @@ Verilator compiles each of them once instead of inlining it at every call.
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,318 of 3,347 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete; `mshr_retire:live` times out at 600 s (known issue); 602 s with eight at once in `.ci/run` | `make formal` |
+| formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 310 s with four at once (`JOBS=4`), the longest `mshr_retire:live` at 292 s | `make formal` |
 | `.ci/run` on a fresh clone, eight cores | 30 minutes | 32 minutes 13 seconds (lint 42 s, coverage 747 s, formal 602 s, mutants 542 s with elab beside it), 9,532 CPU-seconds in all, so about 80 minutes on two cores before any wait (not run there) | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
@@ -153,9 +153,6 @@ Failing runs and proofs:
   a ReadShared returns without poison a beat that the reference model holds
   poisoned since the test's error injection 1,700 cycles earlier. Not traced,
   so a poison bit lost in the RTL is not ruled out.
-- `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
-  entries does not finish its induction within 600 s (nor within 900 s with
-  yices or abc pdr).
 
 Targets and features not met:
 
