@@ -390,9 +390,8 @@ is split into the steps of the table below. The harness counts, per step, the
 cycles in which the step is pending, and the entry is in at least one pending
 step in every cycle until it retires (``entry_progresses``), so its age never
 exceeds the sum of the counts. Steps run side by side, so the sum is loose.
-Each count other than that of the credit take is
-bounded by the module ``yl2_live_wait_formal``, which asserts its own
-ranking:
+Each count other than that of the credit take is bounded by the module
+``yl2_live_wait_formal``, which asserts its own ranking:
 
 - a step that waits at an arbiter counts at most (S + 1) cycles per pass of
   the arbiter plus the current refusal run of the register behind it, where S
@@ -439,9 +438,7 @@ pending. Each of these counts exceeds the one before by at most the count of
 step k (``covered_by_step``) and never exceeds the entry's age
 (``covered_within_age``), and the age never exceeds the last of them
 (``age_covered``). At most three counters take part in each of these
-relations, so the induction step stays small. A single comparison of the age
-with the sum of the 17 counts also holds, but its induction step did not
-finish within 600 s.
+relations, so the induction step stays small.
 
 Besides the assumptions of the ``bound`` task (Retirement bound above), the
 environment is bound as follows. A refusal run counts the consecutive
