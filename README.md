@@ -100,7 +100,7 @@ Continuous integration in the verification document.
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,318 of 3,347 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 24 proofs pass, all complete; `mshr_retire:live` times out at 600 s (known issue); 602 s with eight at once in `.ci/run` | `make formal` |
+| formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 310 s with four at once (`JOBS=4`), the longest `mshr_retire:live` at 292 s | `make formal` |
 | `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | 32 minutes 13 seconds on eight cores (9,532 CPU-seconds), 69 minutes 55 seconds pinned to two cores (7,336 CPU-seconds), before the tests added since | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
@@ -127,8 +127,6 @@ Failing runs and proofs:
 - `cover_write_order_forward`: 20 of the 32 dirty lines are still present 300
   cycles after flush-all starts with the memory closed, so the forwards it
   looks for never start.
-- `mshr_retire:live` (`make formal`): the bounded-response proof of the miss
-  entries does not finish its induction within 600 s.
 
 Targets and features not met:
 
