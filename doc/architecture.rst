@@ -1967,6 +1967,18 @@ Budgets
      - 14 cycles
      - request buffer 1, cport 1, crossbar 1, input queue 1, T0 to T4 5,
        data read 1, correction 1, crossbar 1, cport 1, for 13 cycles
+   * - grant data buffer slots per bank and core (``YL2_GNTD_SLOTS``)
+     - the hit bandwidth above, and one core reading from all four banks at
+       one beat per cycle
+     - slots needed = credit round trip x grants per cycle from one bank to
+       one core. The round trip is 11 cycles: T0 to T4 4, data read 1,
+       correction 1, crossbar 1, grant buffer 1, second beat 1, and 2 for the
+       credit's return through the crossbar register into the T0 counter. The
+       hit bandwidth needs 0.425 lines per cycle from a bank, 0.053 to each
+       core, so 0.6 slots. One core at one beat per cycle needs 0.125 lines
+       per cycle from each bank, so 1.4 slots. Two slots are needed, and
+       they carry 0.18 lines per cycle per bank when the core takes its
+       grants at once
    * - clock
      - 2,353 ps
      - no stage holds more than one add-sized operation after a RAM read
