@@ -144,7 +144,7 @@ in lines.
      - bank to destination
      - per-bank grant buffer at the cport or iop
      - bank (``yl2_tagpipe``)
-     - 4 lines per bank and destination
+     - 2 lines per bank and core (Budgets), 4 lines per bank for the iop
    * - grant without data
      - bank to destination
      - per-bank grant buffer at the cport or iop

@@ -500,8 +500,8 @@ Window size against the grant buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window records a line when a grant of S or E enters a per-bank grant
-buffer, and it holds eight lines per core. Those buffers take 32 grants per
-core (four with data and four without in each of four banks), and every one of
+buffer, and it holds eight lines per core. Those buffers take 24 grants per
+core (two with data and four without in each of four banks), and every one of
 them can be a grant of S or E (ReadShared, ReadUnique and Upgrade) while the
 core holds ``core_gnt_ready`` low. The ninth cannot be recorded, and a snoop to
 its line is then not held. Stopping delivery while the window is full does not
@@ -511,14 +511,16 @@ The model keeps the window for grants delivered and not yet acknowledged
 (delivery stops while it is full), and holds a snoop while a grant of S or E to
 its line is still in the grant buffer. Either the cport compares the snoop line
 with the grants of S or E in the same bank's grant buffers as well as with the
-window, or the window must hold 40 lines (32 buffered grants and eight
+window, or the window must hold 32 lines (24 buffered grants and eight
 delivered ones).
 
 Directed test: core 0 holds ``core_gnt_ready`` low and sends ReadShared to
 nine lines that no other core holds, spread over three banks, so that nine
-grants of E wait in the buffers. Core 1 then sends
-ReadUnique to the ninth line. Core 0 raises ``core_gnt_ready``. Core 0 must
-answer the SnoopInvalidate from E, after the grant.
+grants of E wait, two of each bank in its grant buffer and the third in the
+bank. The ninth line is requested first in its bank, so its grant is buffered.
+Core 1 then sends ReadUnique to the ninth line. Core 0 raises
+``core_gnt_ready``. Core 0 must answer the SnoopInvalidate from E, after the
+grant.
 
 Back-to-back misses to one set take the same way
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -150,7 +150,7 @@ the harness can tell which bank a message taken by the core came from.
 For every lane and bank, the credits held, the first beats on the crossbar,
 the messages in the sink's slots or buffers and the credits on their way back
 add up to the sink's depth in every cycle: 4 for requests, 2 for evictions, 2
-for snoops, 4 lines for grants with data and 4 for grants without data. A
+for snoops, 2 lines for grants with data and 4 for grants without data. A
 message is counted in the core port's buffers from its arrival until the core
 takes it (its last beat for a grant with data), independently of the port's
 own credit return. The I/O port has no eviction lane and is the destination
@@ -1367,10 +1367,10 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        array again
    * - ``cover_grant_buffers_full``
      - core 0 holds ``core_gnt_ready`` low after initialization while every
-       bank grants it four lines, then cores 1 to 3 hold it low while every
-       bank sends each of them four ReadUncached lines
-     - every request served once, and at each of the four cores a grant data
-       buffer that held four lines (beats counted by the core port checker)
+       bank holds four of its loads, then cores 1 to 3 hold it low while every
+       bank has four ReadUncached lines for each of them
+     - every request served once, and at each of the four cores a full grant
+       data buffer (beats counted by the core port checker)
    * - ``cover_data_mixed_beat``
      - one correctable and one uncorrectable word in one beat
      - poisoned beat, both counters, the corrected word in the array (failed

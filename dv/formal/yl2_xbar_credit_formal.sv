@@ -70,6 +70,12 @@ module yl2_xbar_credit_formal (
   localparam CORE = SOURCE < YL2_CORES ? SOURCE : 0;
   localparam [7:0] CORE_BIT = SOURCE < YL2_CORES ? 8'd1 << CORE : 8'd0;
 
+  // grant data buffer of the core port, in lines and beats
+  localparam [3:0] GNTD_LINES = YL2_GNTD_SLOTS;
+  localparam [3:0] GNTD_BEATS = YL2_BEATS * YL2_GNTD_SLOTS;
+  localparam GNTD_PTR_W = $clog2(YL2_BEATS * YL2_GNTD_SLOTS);
+  localparam GNTD_COUNT_W = $clog2(YL2_GNTD_SLOTS + 1);
+
   reg first_cycle = 1'b1;
   always @(posedge clk) first_cycle <= 1'b0;
   always @(*) begin
@@ -605,7 +611,7 @@ module yl2_xbar_credit_formal (
 
       // grants with data, two beats with one header
       wire gntd_avail;
-      wire [2:0] gntd_count;
+      wire [GNTD_COUNT_W-1:0] gntd_count;
       reg gntd_second_q;
       reg [52:0] gntd_hdr_q;
       reg gntd_sent_q;
@@ -717,7 +723,7 @@ module yl2_xbar_credit_formal (
       wire [3:0] evict_total = {2'b0, evict_count} + {3'd0, evict_sent_q} + evict_held_q +
           {3'd0, evict_return_q};
       wire [3:0] snp_total = {2'b0, snp_count} + {3'd0, snp_sent_q} + snp_held_q + {3'd0, snp_return_q};
-      wire [3:0] gntd_total = {1'b0, gntd_count} + {3'd0, gntd_sent_q} + gntd_held_q +
+      wire [3:0] gntd_total = 4'(gntd_count) + {3'd0, gntd_sent_q} + gntd_held_q +
           {3'd0, gntd_return_q};
       wire [3:0] gntn_total = {1'b0, gntn_count} + {3'd0, gntn_sent_q} + gntn_held_q +
           {3'd0, gntn_return_q};
@@ -730,16 +736,16 @@ module yl2_xbar_credit_formal (
       wire [3:0] gntn_buf_count = {1'b0, u_cport.gen_bank[b].u_gntn_buf.count_q};
       wire [1:0] gntn_buf_rd = u_cport.gen_bank[b].u_gntn_buf.read_ptr;
       wire [1:0] gntn_buf_wr = u_cport.gen_bank[b].u_gntn_buf.write_ptr;
-      wire [3:0] gntd_buf_count = u_cport.gen_bank[b].u_gntd_buf.count_q;
-      wire [2:0] gntd_buf_rd = u_cport.gen_bank[b].u_gntd_buf.read_ptr;
-      wire [2:0] gntd_buf_wr = u_cport.gen_bank[b].u_gntd_buf.write_ptr;
+      wire [3:0] gntd_buf_count = 4'(u_cport.gen_bank[b].u_gntd_buf.count_q);
+      wire [GNTD_PTR_W-1:0] gntd_buf_rd = u_cport.gen_bank[b].u_gntd_buf.read_ptr;
+      wire [GNTD_PTR_W-1:0] gntd_buf_wr = u_cport.gen_bank[b].u_gntd_buf.write_ptr;
       wire gntd_mid = u_cport.gnt_mid_q && u_cport.gnt_force_select_q[b];
       wire xbar_gntd_last = u_xbar.gen_bank[b].gntd_valid_q[SOURCE] && u_xbar.gen_bank[b].gntd_q[0];
       wire bank_second_checked = gntd_second_q && gntd_hdr_q[52:49] == SOURCE_ID;
       wire gntd_second_on_way = (bank_second_checked && !gntd_sent_q) || xbar_gntd_last;
       reg [15:0] helper_fails;
       integer i;
-      reg [2:0] offset;
+      reg [GNTD_PTR_W-1:0] offset;
 
       always @(*) begin
         helper_fails = 16'd0;
@@ -776,18 +782,18 @@ module yl2_xbar_credit_formal (
         if (gntd_sent_q && !bank_second_checked) helper_fails[10] = 1'b1;
         if (xbar_gntd_last && gntd_second_q) helper_fails[10] = 1'b1;
         if (gntd_buf_count + {3'd0, gntd_mid} + {3'd0, gntd_second_on_way} != {gntd_held_q[2:0], 1'b0} ||
-            gntd_held_q > 4'd4 || gntd_buf_count > 4'd8 ||
+            gntd_held_q > GNTD_LINES || gntd_buf_count > GNTD_BEATS ||
             u_cport.gen_bank[b].u_gntd_buf.nonempty_q != (gntd_buf_count != 4'd0) ||
-            u_cport.gen_bank[b].u_gntd_buf.full_q != (gntd_buf_count == 4'd8) ||
-            {1'b0, gntd_buf_wr - gntd_buf_rd} != gntd_buf_count[2:0])
+            u_cport.gen_bank[b].u_gntd_buf.full_q != (gntd_buf_count == GNTD_BEATS) ||
+            4'(GNTD_PTR_W'(gntd_buf_wr - gntd_buf_rd)) != (gntd_buf_count == GNTD_BEATS ? 4'd0 : gntd_buf_count))
           helper_fails[11] = 1'b1;
-        for (i = 0; i < 8; i = i + 1) begin
-          offset = i[2:0];
+        for (i = 0; i < GNTD_BEATS; i = i + 1) begin
+          offset = i[GNTD_PTR_W-1:0];
           if (i < gntd_buf_count && (u_cport.gen_bank[b].u_gntd_buf.storage[gntd_buf_rd+offset][259:258] != BANK_ID ||
               u_cport.gen_bank[b].u_gntd_buf.storage[gntd_buf_rd+offset][0] != (offset[0] ^ gntd_mid)))
             helper_fails[12] = 1'b1;
         end
-        if (snp_count > 2'd2 || gntd_count > 3'd4 || gntn_count > 3'd4) helper_fails[13] = 1'b1;
+        if (snp_count > 2'd2 || 4'(gntd_count) > GNTD_LINES || gntn_count > 3'd4) helper_fails[13] = 1'b1;
       end
 `endif
 
@@ -801,7 +807,7 @@ module yl2_xbar_credit_formal (
 `endif
 `ifdef RESPONSE_SIDE
           snp_credits_kept : assert (snp_total == 4'd2 && snp_held_q <= 4'd2);
-          gntd_credits_kept : assert (gntd_total == 4'd4 && gntd_held_q <= 4'd4);
+          gntd_credits_kept : assert (gntd_total == GNTD_LINES && gntd_held_q <= GNTD_LINES);
           gntn_credits_kept : assert (gntn_total == 4'd4 && gntn_held_q <= 4'd4);
           response_helpers : assert (helper_fails == 16'd0);
 `endif

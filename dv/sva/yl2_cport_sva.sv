@@ -59,10 +59,12 @@ module yl2_cport_sva (
     input logic [  7:0] ack_match
 );
 
+  `include "yl2_defs.vh"
+
   localparam int BANKS = 4;
-  localparam int GNTD_BEATS = 8;
-  localparam int GNTN_SLOTS = 4;
-  localparam int SNP_SLOTS = 2;
+  localparam int GNTD_BEATS = YL2_BEATS * YL2_GNTD_SLOTS;
+  localparam int GNTN_SLOTS = YL2_GNTN_SLOTS;
+  localparam int SNP_SLOTS = YL2_SNP_SLOTS;
   localparam int CORES = 8;
   // every other core's eviction of two beats goes first once, plus one gap cycle each
   localparam int EVICT_WAIT = 3 * (CORES - 1);
@@ -212,6 +214,7 @@ module yl2_cport_sva (
     int   gntd_beats;
     int   gntn_count;
     int   snp_count;
+    logic gntd_full;
     logic gntd_pop;
     logic gntn_pop;
     logic snp_pop;
@@ -219,6 +222,7 @@ module yl2_cport_sva (
     assign gntd_pop = gnt_transfer && gnt_select[b];
     assign gntn_pop = gnt_transfer && gnt_select[BANKS+b];
     assign snp_pop  = snp_transfer && snp_select[b];
+    assign gntd_full = gntd_beats >= GNTD_BEATS;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -38,16 +38,16 @@
   int cover_meet_ways[$];
   logic [47:0] cover_meet_misses[$];
 
-  // beats held in the grant data buffers of each core, largest per bank, and cycles full
-  `define COVER_GNTD_BEATS(c, b) u_top.gen_cport[c].u_cport.u_cport_sva.gen_bank[b].gntd_beats
+  // cycles in which a grant data buffer of each core is full
+  `define COVER_GNTD_FULL(c, b) u_top.gen_cport[c].u_cport.u_cport_sva.gen_bank[b].gntd_full
   `define COVER_GNTD_CORE(c) \
-    `COVER_GNTD_BEATS(c, 0), `COVER_GNTD_BEATS(c, 1), `COVER_GNTD_BEATS(c, 2), \
-        `COVER_GNTD_BEATS(c, 3)
+    `COVER_GNTD_FULL(c, 0), `COVER_GNTD_FULL(c, 1), `COVER_GNTD_FULL(c, 2), \
+        `COVER_GNTD_FULL(c, 3)
   int cover_gntd_full_cycles[CORES];
 
-  function automatic void cover_gntd_watch(input int core, input int beats0, input int beats1,
-                                            input int beats2, input int beats3);
-    if (beats0 >= 8 || beats1 >= 8 || beats2 >= 8 || beats3 >= 8) cover_gntd_full_cycles[core]++;
+  function automatic void cover_gntd_watch(input int core, input bit full0, input bit full1,
+                                            input bit full2, input bit full3);
+    if (full0 || full1 || full2 || full3) cover_gntd_full_cycles[core]++;
   endfunction
 
   always @(posedge clk) begin
@@ -64,7 +64,7 @@
   end
 
   `undef COVER_GNTD_CORE
-  `undef COVER_GNTD_BEATS
+  `undef COVER_GNTD_FULL
 
   // places taken in the W order queue of bank 0, largest and cycles full
   int cover_w_order_peak = 0;
@@ -653,7 +653,7 @@
       csr_tests::csr_clear_status(32'h7F);
     endtask
 
-    // core 0 leaves its grants waiting while every bank grants it four lines
+    // core 0 leaves its grants waiting while every bank has four of its loads
     static task test_cover_grant_buffers_full();
       logic [47:0] lines[$];
       longint read_start;
@@ -673,7 +673,7 @@
         if (yl2_ref_l1_state(0, longint'(lines[index][47:6])) == ST_I)
           yl2_ref_fail(0, longint'(lines[index]), "load not served after the grants waited");
       if (cover_gntd_full_cycles[0] == 0)
-        cover_fail(lines[0], "no grant data buffer of core 0 held four lines");
+        cover_fail(lines[0], "no grant data buffer of core 0 was full");
 
       // cores 1 to 3 leave their grants waiting while every bank sends each of them four
       // ReadUncached lines

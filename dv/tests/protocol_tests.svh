@@ -368,11 +368,11 @@
       grant_hold[0] = 1'b1;
       run_cycles(2);
 
-      // nine grants of E over three banks, all buffered at the cport
-      for (int index = 0; index < 9; index++) begin
-        lines[index] = protocol_line(index / 3, 20 + 17 * index);
-        push(0, CMD_LOAD, {lines[index], 6'd0});
-      end
+      // Nine grants of E over three banks. A bank buffers two of its three at the core port and
+      // keeps the third, so the snooped line is requested first in its bank.
+      for (int index = 0; index < 9; index++) lines[index] = protocol_line(index / 3, 20 + 17 * index);
+      push(0, CMD_LOAD, {lines[8], 6'd0});
+      for (int index = 0; index < 8; index++) push(0, CMD_LOAD, {lines[index], 6'd0});
       for (int index = 0; index < 9; index++) begin
         longint filled;
         protocol_wait(PROTOCOL_R, index / 3, lines[index], PROTOCOL_ANY, start, filled);

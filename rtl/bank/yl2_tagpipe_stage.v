@@ -271,7 +271,8 @@ module yl2_tagpipe_stage #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (counter = 0; counter < SRCS; counter = counter + 1) begin
-        gntd_count[counter] <= YL2_GNTD_SLOTS[CREDIT_W-1:0];
+        gntd_count[counter] <= (counter == SRCS - 1) ? YL2_IO_GNTD_SLOTS[CREDIT_W-1:0] :
+            YL2_GNTD_SLOTS[CREDIT_W-1:0];
         gntn_count[counter] <= YL2_GNTN_SLOTS[CREDIT_W-1:0];
       end
     end else begin

@@ -25,7 +25,7 @@ module yl2_iop_gnt (
   `include "yl2_defs.vh"
 
   localparam GNTD_W = YL2_GNT_HDR_W + YL2_DATA_W + 2;
-  localparam GNTD_COUNT_W = $clog2(YL2_BEATS * YL2_GNTD_SLOTS + 1);
+  localparam GNTD_COUNT_W = $clog2(YL2_BEATS * YL2_IO_GNTD_SLOTS + 1);
   localparam GNTN_COUNT_W = $clog2(YL2_GNTN_SLOTS + 1);
 
   input clk;
@@ -75,7 +75,7 @@ module yl2_iop_gnt (
 
       yl2_fifo #(
           .WIDTH(GNTD_W),
-          .DEPTH(YL2_BEATS * YL2_GNTD_SLOTS)
+          .DEPTH(YL2_BEATS * YL2_IO_GNTD_SLOTS)
       ) u_gntd_buf (
           .clk(clk),
           .rst_n(rst_n),

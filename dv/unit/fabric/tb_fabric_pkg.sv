@@ -6,7 +6,7 @@ package tb_fabric_pkg;
   localparam int REQ_SLOTS = 4;
   localparam int EVICT_SLOTS = 2;
   localparam int SNP_SLOTS = 2;
-  localparam int GNTD_SLOTS = 4;
+  localparam int GNTD_SLOTS = 2;
   localparam int GNTN_SLOTS = 4;
   localparam int ACK_WINDOW = 8;
 

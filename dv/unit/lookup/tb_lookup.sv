@@ -873,10 +873,15 @@ module tb_lookup;
     total_granted++;
   endtask
 
+  // lines of grant data buffer per destination, the I/O port last
+  function automatic int gntd_slots(int dest);
+    return dest == 8 ? YL2_IO_GNTD_SLOTS : YL2_GNTD_SLOTS;
+  endfunction
+
   task automatic gntd_deliver(int dest);
     gd_occ[dest]++;
     gd_count[dest]++;
-    if (gd_occ[dest] > YL2_GNTD_SLOTS)
+    if (gd_occ[dest] > gntd_slots(dest))
       fail($sformatf("grant-with-data buffer of destination %0d overflows (%0d)", dest, gd_occ[dest]
            ));
   endtask
@@ -2002,7 +2007,7 @@ module tb_lookup;
     wait_cycles(30);
   endtask
 
-  // grant-with-data credits must be back to four per destination
+  // grant-with-data credits must be back to the full count of every destination
   task automatic count_credits();
     int taken;
     for (int d = 0; d < 9; d++) begin
@@ -2021,7 +2026,7 @@ module tb_lookup;
         count_take = 1'b0;
         taken++;
       end
-      if (taken != YL2_GNTD_SLOTS)
+      if (taken != gntd_slots(d))
         fail($sformatf("destination %0d held %0d grant-with-data credits", d, taken));
       gd_occ[d] = gd_occ[d] + taken;
     end
@@ -2132,8 +2137,8 @@ module tb_lookup;
     wait_cycles(400);
     if (gd_count[3] - count_start != YL2_GNTD_SLOTS)
       fail($sformatf(
-           "%0d grants reached destination 3 without a credit return (expected 4)",
-           gd_count[3] - count_start
+           "%0d grants reached destination 3 without a credit return (expected %0d)",
+           gd_count[3] - count_start, YL2_GNTD_SLOTS
            ));
     for (int k = 8; k < 12; k++)
       if (find_req(1, lines[k]) >= 0 || find_req(8, lines[k]) >= 0)

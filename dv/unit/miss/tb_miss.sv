@@ -447,6 +447,11 @@ module tb_miss;
   int gd_owed[9], gn_owed[9];
   int taken_pool[9];
 
+  // lines of grant data buffer per destination, the I/O port last
+  function automatic int gntd_slots(int dest);
+    return dest == 8 ? YL2_IO_GNTD_SLOTS : YL2_GNTD_SLOTS;
+  endfunction
+
   // credits taken by the entries are matched to an entry when it uses one
   function automatic bit use_credit(int i);
     if (e_credit[i] || e_took_credit[i]) return 1'b1;
@@ -1219,7 +1224,7 @@ module tb_miss;
         gn_owed[d]--;
         gn_credits[d]++;
       end
-      if (gd_credits[d] > YL2_GNTD_SLOTS || gn_credits[d] > YL2_GNTN_SLOTS)
+      if (gd_credits[d] > gntd_slots(d) || gn_credits[d] > YL2_GNTN_SLOTS)
         fail($sformatf("destination %0d credits overflow", d));
     end
 
@@ -1930,7 +1935,7 @@ module tb_miss;
     endcase
 
     for (int d = 0; d < 9; d++) begin
-      gd_credits[d] = YL2_GNTD_SLOTS;
+      gd_credits[d] = gntd_slots(d);
       gn_credits[d] = YL2_GNTN_SLOTS;
     end
     tp_cam_line_t2 = '0;
@@ -2029,7 +2034,7 @@ module tb_miss;
       fail($sformatf("%0d grant credits of destination %0d taken and never used", taken_pool[d], d
            ));
     for (int d = 0; d < 9; d++)
-    if (gd_credits[d] != YL2_GNTD_SLOTS || gn_credits[d] != YL2_GNTN_SLOTS)
+    if (gd_credits[d] != gntd_slots(d) || gn_credits[d] != YL2_GNTN_SLOTS)
       fail($sformatf(
            "destination %0d ends with %0d/%0d grant credits", d, gd_credits[d], gn_credits[d]));
     if (sn_block_src != 0) fail("sn_block_src still set when idle");
