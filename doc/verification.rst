@@ -909,7 +909,15 @@ At seed 1 ``perf_stream_mixed`` measured 60.6% to 60.8% R busy per bank and
 of the reads, so both fail and are listed as known issues. Each bank held its
 miss entries 73.8 to 76.3 cycles from allocation to release, with 22.4 to 23.1
 of 32 in use on average. ``perf_read_one_core`` measured 21.3 bytes per cycle
-(2,668 grant beats in 4,000 cycles, no memory read).
+(2,668 grant beats in 4,000 cycles, no memory read), with four and with two
+grant data slots per bank and core. Its limit is the core's grant channel,
+which was busy in every cycle of the window. The L1 model holds 32 lines, so
+every read also evicts a line, and the EvictClean's grant without data takes
+a cycle of the channel beside the two data beats of the read, which gives one
+line in three cycles. The request lane, the request credits and the grant
+buffers then wait for the channel. With ``+lines_held=4096`` nothing is
+evicted, and the same run reaches 32.0 bytes per cycle (4,000 data beats in
+4,000 cycles), one beat per cycle with two slots per bank.
 
    * - reach point
      - count

@@ -415,12 +415,16 @@
 
     // Core 0 reads contiguous lines that every bank holds. No figure is required, so only the
     // data (by the reference model) and the absence of misses are checked.
+    // With 32 lines held every read also sends an EvictClean, whose grant takes a cycle of the
+    // grant channel. +lines_held=4096 leaves the evictions out.
     static task test_perf_read_one_core();
       int lines;
+      int lines_held;
       real bytes_per_cycle;
       longint memory_reads;
       lines = SETS * BANKS * 2 < PERF_ONE_LINES ? SETS * BANKS * 2 : PERF_ONE_LINES;
-      perf_core_knobs(32, 64);
+      if (!$value$plusargs("lines_held=%d", lines_held)) lines_held = 32;
+      perf_core_knobs(lines_held, 64);
       perf_memory_knobs(20);
       for (int index = 0; index < lines; index++)
         push(index % CORES, CMD_LOAD, address(index % BANKS, (index / BANKS) % SETS,
