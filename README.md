@@ -168,9 +168,10 @@ Targets and features not met:
 - `make pnr`: six bank units are routed with every net routed and no DRC
   violation, and none meets every timing check; the others have not
   finished, most for lack of memory (`syn/README.rst`).
-- The units outside the banks are not laid out, and their area is not
-  reduced: the 32 grant data buffers of the core ports, about 12,000 cells
-  each in flops, are about a sixth of the design's cells.
+- The units outside the banks are not laid out. The grant data buffers of
+  the core ports hold two lines per bank, sized from their credit round trip,
+  which takes a core port from 68,977 to 41,306 cells in its unit synthesis
+  (`syn/README.rst`). No full `make synth` has been run since.
 - No end-to-end bound holds under load (Response time in the interface
   specification). The age check (`tb_age_check`) holds only requests that
   find the block idle to their figures, and the 21-cycle eviction bound.
