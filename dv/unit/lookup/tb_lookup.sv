@@ -699,11 +699,13 @@ module tb_lookup;
   bit wb_busy_q[16];
   int wb_capacity_q;
 
+  // As in yl2_mem, an entry is offered again only after the cycle that reports it freed, because
+  // the lookup drops an allocation of an entry freed in the same cycle.
   always_comb begin
     mm_wb_avail = 1'b0;
     mm_wb_free_idx = '0;
     for (int i = 15; i >= 0; i--)
-    if (!wb_busy_q[i] && i < wb_capacity_q) begin
+    if (!wb_busy_q[i] && !(mm_wb_freed && int'(mm_wb_freed_idx) == i) && i < wb_capacity_q) begin
       mm_wb_avail = 1'b1;
       mm_wb_free_idx = 4'(i);
     end
