@@ -917,7 +917,10 @@ a cycle of the channel beside the two data beats of the read, which gives one
 line in three cycles. The request lane, the request credits and the grant
 buffers then wait for the channel. With ``+lines_held=4096`` nothing is
 evicted, and the same run reaches 32.0 bytes per cycle (4,000 data beats in
-4,000 cycles), one beat per cycle with two slots per bank.
+4,000 cycles), one beat per cycle with two slots per bank. A build with one
+slot was measured once to check the size. It gave 23.3 bytes per cycle in
+that run, four lines per 11-cycle round trip, and 104.9 bytes per cycle in
+``perf_hit_bandwidth``, below its target, where two slots give 117.3.
 
    * - reach point
      - count

@@ -103,11 +103,11 @@ Verilator compiles each of them once instead of inlining it at every call.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.7 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.3 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
 | streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.6% to 57.3% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
 | streaming misses as above, clean and dirty victims alternating set to set, prefetcher at its reset setting and off | 85% | 60.6% to 60.8% and 59.2% to 59.8% R busy per bank, writebacks 49.9% of reads | `make test`, `perf_stream_mixed`, `perf_stream_mixed_nopref` |
-| one core reading 4,096 lines that hit in all four banks | none stated | 21.3 bytes per cycle | `make test`, `perf_read_one_core` |
+| one core reading 4,096 lines that hit in all four banks | none stated | 21.3 bytes per cycle, limited by the grant channel, which also carries the grant of the eviction each read makes, and 32.0 with `+lines_held=4096` (no eviction) | `make test`, `perf_read_one_core` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,595 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
