@@ -143,7 +143,7 @@ the harness can tell which bank a message taken by the core came from.
 For every lane and bank, the credits held, the first beats on the crossbar,
 the messages in the sink's slots or buffers and the credits on their way back
 add up to the sink's depth in every cycle: 4 for requests, 2 for evictions, 2
-for snoops, 4 lines for grants with data and 4 for grants without data. A
+for snoops, 2 lines for grants with data and 4 for grants without data. A
 message is counted in the core port's buffers from its arrival until the core
 takes it (its last beat for a grant with data), independently of the port's
 own credit return. The I/O port has no eviction lane and is the destination
@@ -806,8 +806,19 @@ Performance tests
 At seed 1 ``perf_stream_mixed`` measured 59.7% to 60.8% R busy per bank and
 ``perf_stream_mixed_nopref`` 61.2% to 62.5%, with writebacks 50.0% of the
 reads in both, so both fail and are listed as known issues.
-``perf_read_one_core`` measured 21.3 bytes per cycle (2,668 grant beats in
-4,000 cycles, no memory read).
+``perf_read_one_core`` measured 21.3 bytes per cycle
+(2,668 grant beats in 4,000 cycles, no memory read), with four and with two
+grant data slots per bank and core. Its limit is the core's grant channel,
+which was busy in every cycle of the window. The L1 model holds 32 lines, so
+every read also evicts a line, and the EvictClean's grant without data takes
+a cycle of the channel beside the two data beats of the read, which gives one
+line in three cycles. The request lane, the request credits and the grant
+buffers then wait for the channel. With ``+lines_held=4096`` nothing is
+evicted, and the same run reaches 32.0 bytes per cycle (4,000 data beats in
+4,000 cycles), one beat per cycle with two slots per bank. A build with one
+slot was measured once to check the size. It gave 23.3 bytes per cycle in
+that run, four lines per 11-cycle round trip, and 104.9 bytes per cycle in
+``perf_hit_bandwidth``, below its target, where two slots give 117.3.
 
 Streaming limit
 ^^^^^^^^^^^^^^^
@@ -819,7 +830,8 @@ dv/tb/run.sh``. R busy, reads and writebacks come from the test, and the rest
 from the bank performance monitor (``yl2_bank_perf``), whose ``PERF bank``
 lines are printed at the end of the window. Each cell gives the figure of
 ``perf_stream_mixed`` and then that of ``perf_stream_mixed_nopref``, and
-counts are taken over the 8,000 cycles of the window.
+counts are taken over the 8,000 cycles of the window. They were measured
+with four grant data slots per bank and core, before the slots were cut to two.
 
 A replay is a lookup of a slot that a wake event or T3 made ready again, and
 it is counted under that event. A park whose wake event came while it was
@@ -1563,11 +1575,12 @@ and the end-of-test sweep, and each checks the outcome of its own scenario.
        array again
    * - ``cover_grant_buffers_full``
      - core 0 holds ``core_gnt_ready`` low after initialization while every
-       bank grants it four lines, then cores 1 to 3 hold it low while every
-       bank sends each of them four ReadUncached lines
+       bank holds four of its loads, then cores 1 to 3 hold it low while every
+       bank has four ReadUncached lines for each of them
      - every request served once, and at each of the four cores a grant data
-       buffer that held eight beats by the count of the core port checker.
-       That count equals the buffer's own, so the buffer is full then.
+       buffer that held two beats per slot (``YL2_GNTD_SLOTS``) by the count of
+       the core port checker. That count equals the buffer's own, so the buffer
+       is full then.
    * - ``cover_data_mixed_beat``
      - one correctable and one uncorrectable word in one beat
      - poisoned beat, both counters, the corrected word in the array (failed

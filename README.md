@@ -87,11 +87,11 @@ Continuous integration in the verification document.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.7 bytes per cycle | `make test`, `perf_hit_bandwidth` |
+| hit bandwidth, eight cores, random read hits, 20,000 cycles | 108.8 bytes per cycle (85%) | 117.3 bytes per cycle | `make test`, `perf_hit_bandwidth` |
 | unloaded read hit, request accepted to first grant beat | 14 cycles | 11 cycles | `make test`, `perf_hit_latency` |
-| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 56.0% to 57.1% R busy per bank, writebacks 54.6% of reads | `make test`, `perf_stream` |
-| streaming misses as above, clean and dirty victims alternating set to set, prefetcher at its reset setting and off | 85% | 59.7% to 60.8% and 61.2% to 62.5% R busy per bank, writebacks 50.0% of reads (Streaming limit in the verification document) | `make test`, `perf_stream_mixed`, `perf_stream_mixed_nopref` |
-| one core reading 4,096 lines that hit in all four banks | none stated | 21.3 bytes per cycle | `make test`, `perf_read_one_core` |
+| streaming misses, 60-cycle read and write response, half the victims dirty, R channel busy per bank | 85% | 58.1% to 58.4% R busy per bank | `make test`, `perf_stream` |
+| streaming misses as above, clean and dirty victims alternating set to set, prefetcher at its reset setting and off | 85% | 59.6% to 60.1% and 60.0% to 60.5% R busy per bank (Streaming limit in the verification document) | `make test`, `perf_stream_mixed`, `perf_stream_mixed_nopref` |
+| one core reading 4,096 lines that hit in all four banks | none stated | 21.3 bytes per cycle, limited by the grant channel, which also carries the grant of the eviction each read makes, and 32.0 with `+lines_held=4096` (no eviction) | `make test`, `perf_read_one_core` |
 | idle flush-all of a full cache, 16,352 of 32,768 lines dirty | none stated | 12,595 cycles (2.6 lines per cycle) | `make test`, `flush_idle` |
 | flush-all of a full cache under traffic on one hot set | the per-set bound of the interface specification, asserted inside each bank | 18,228 cycles (35.6 per set), the longest set 301 to 363 cycles | `make test`, `flush_hot_set` |
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
@@ -114,11 +114,11 @@ listed in `dv/tests/known_issues.txt` and do not fail `make test` or
 
 Failing runs and proofs:
 
-- `perf_stream`: 56.0% to 57.1% R busy per bank against 85%. Its dirty victims
+- `perf_stream`: 58.1% to 58.4% R busy per bank against 85%. Its dirty victims
   come in whole passes over the sets, and in such a pass the 16 write slots at
   the 60-cycle write latency allow at most 52% R busy.
-- `perf_stream_mixed`, `perf_stream_mixed_nopref`: 59.7% to 60.8% and 61.2% to
-  62.5% R busy against 85%. A miss entry is held 74 to 76 cycles, so even 32
+- `perf_stream_mixed`, `perf_stream_mixed_nopref`: 59.6% to 60.1% and 60.0% to
+  60.5% R busy against 85%. A miss entry is held 74 to 76 cycles, so even 32
   entries kept busy would give at most 84% to 87%, and T0 issues a lookup or
   waits for the completion write queue in 88% to 99% of cycles (Streaming
   limit in the verification document).
@@ -137,9 +137,10 @@ Targets and features not met:
 - `make pnr`: the routed bank units have every net routed and no DRC
   violation, and none meets every timing check; several have not finished
   (`syn/README.rst`).
-- The units outside the banks are not laid out, and the 32 grant data buffers
-  of the core ports (about 12,000 cells each in flops) are about a sixth of the
-  design's cells.
+- The units outside the banks are not laid out. The grant data buffers of
+  the core ports hold two lines per bank, sized from their credit round trip,
+  which takes a core port from 68,977 to 41,306 cells in its unit synthesis
+  (`syn/README.rst`). No full `make synth` has been run since.
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
   and evictions (read hits of core 0 waited up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
