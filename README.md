@@ -134,9 +134,9 @@ Targets and features not met:
   -1,345 ps at the slow corner. The re-staged lookup pipeline that is to close
   it is planned in the microarchitecture document and not yet in the RTL.
 - The streaming target (above).
-- `make pnr`: the routed bank units have every net routed and no DRC
-  violation, and none meets every timing check; several have not finished
-  (`syn/README.rst`).
+- `make pnr`: nine bank units are routed with every net routed and no DRC
+  violation. `yl2_mshr_gnt` meets every timing check and the others fail
+  setup or hold; several units have not finished (`syn/README.rst`).
 - The units outside the banks are not laid out. The grant data buffers of
   the core ports hold two lines per bank, sized from their credit round trip,
   which takes a core port from 68,977 to 41,306 cells in its unit synthesis
