@@ -137,7 +137,8 @@ Targets and features not met:
 - `make pnr`: nine bank units are routed with every net routed and no DRC
   violation. `yl2_mshr_gnt` meets every timing check and the others fail
   setup or hold; several units have not finished (`syn/README.rst`).
-- The units outside the banks are not laid out. The grant data buffers of
+- Of the units outside the banks only `yl2_pref` is laid out (it meets every
+  check). The grant data buffers of
   the core ports hold two lines per bank, sized from their credit round trip,
   which takes a core port from 68,977 to 41,306 cells in its unit synthesis
   (`syn/README.rst`). No full `make synth` has been run since.
