@@ -13,6 +13,8 @@ fi
 
 tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot flush_idle scrub_rate victim_merge backdoor_move"
 seeds="1 2 3"
+# further seeds of single cases, each of which reaches a lost wake that the first three miss
+extra="mix:34 mix:44 same_line:13"
 
 # CPU-seconds of the build come from GNU time where it is installed
 timer=()
@@ -33,21 +35,22 @@ ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -j 2 --output-gro
 
 passed=0
 failed=0
-for t in $tests; do
-  for s in $seeds; do
-    log="$build/$t.$s.log"
-    timeout 900 "$build/tb_lookup" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 \
-      ${cover[@]+"+verilator+coverage+file+$build/cov/$t.$s.dat"} > "$log" 2>&1
-    if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
-      echo "PASS: $t seed $s"
-      passed=$((passed + 1))
-    else
-      echo "FAIL: $t seed $s"
-      grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
-      failed=$((failed + 1))
-      if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
-    fi
-  done
+runs=$(for t in $tests; do for s in $seeds; do echo "$t:$s"; done; done)
+for run in $runs $extra; do
+  t=${run%%:*}
+  s=${run##*:}
+  log="$build/$t.$s.log"
+  timeout 900 "$build/tb_lookup" +test=$t +seed=$s +verilator+seed+$s +verilator+rand+reset+2 \
+    ${cover[@]+"+verilator+coverage+file+$build/cov/$t.$s.dat"} > "$log" 2>&1
+  if [ $? -eq 0 ] && grep -q "^PASS $t seed=$s" "$log" && ! grep -q '^FAIL\|%Error\|Assertion failed' "$log"; then
+    echo "PASS: $t seed $s"
+    passed=$((passed + 1))
+  else
+    echo "FAIL: $t seed $s"
+    grep -m 5 '^FAIL\|%Error\|Assertion failed' "$log"
+    failed=$((failed + 1))
+    if [ -n "${FAIL_FAST:-}" ]; then exit 1; fi
+  fi
 done
 echo "lookup: $passed passed, $failed failed"
 [ $failed -eq 0 ]
