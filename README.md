@@ -145,6 +145,14 @@ Targets and features not met:
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
   and evictions (read hits of core 0 waited up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
+- Coverage: two of 821 cover points and bins were not hit in the last
+  `make coverage`. The full point of the I/O port's grant data buffers is
+  counted apart from the core ports' since those have two slots, and holding
+  the I/O master's R channel low does not fill it, because the port's reorder
+  slots take the grant beats without backpressure (6 of 8 beats at most in a
+  trial of 48 rounds, not committed). A ReadShared lookup of a line with all
+  eight sharer bits set was reached by the random tests before and not in that
+  run.
 - Parked requests are replayed on any freed entry without holding it for them,
   and a core's request to a bank without a credit holds its requests to the
   other banks. A change that held freed entries for their waiters, chose
