@@ -97,11 +97,11 @@ Continuous integration in the verification document.
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
 | the routed configuration (128 sets): the nine 128-set entries of the soak list, `random`, `random_small`, `flush_idle`, `flush_traffic`, `io_random` and `io_random_small` | pass | 9 of 9 pass, at commit c0c675d | `make soak` (its `SETS=128` lines) |
-| line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,318 of 3,347 lines), top-level list and unit testbenches | `make coverage` |
-| branch coverage of `rtl/` | 90% | 98.7% (1,544 of 1,565 branch arms), top-level list and unit testbenches | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 821 of 823 points and bins (99.8%), 52 more excluded as impossible (see Known issues) | `make coverage` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 99.1% (3,319 of 3,348 lines), top-level list and unit testbenches | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.7% (1,546 of 1,567 branch arms), top-level list and unit testbenches | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 819 of 821 points and bins (99.8%), 51 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 310 s with four at once (`JOBS=4`), the longest `mshr_retire:live` at 292 s | `make formal` |
-| `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | 32 minutes 13 seconds on eight cores (9,532 CPU-seconds), 69 minutes 55 seconds pinned to two cores (7,336 CPU-seconds), before the tests added since | `.ci/run` |
+| `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | 21 minutes 38 seconds on eight cores at commit 344287b (lint 29 s, coverage 677 s, formal 137 s, mutants 454 s with elab beside it), 8,569 CPU-seconds; pinned to two cores 69 minutes 55 seconds (7,336 CPU-seconds) at commit 113fa63, whose eight-core run took 9,532 CPU-seconds, and not run there since | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 53 s (1,322,305 states), pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
@@ -206,5 +206,5 @@ Weaknesses found and not yet fixed:
 - The Murphi models are cut down (two cores in the message model, one set and
   30 steps in the pipeline models), and two ran past five minutes under load
   (`doc/protocol_model.rst`).
-- Mutants: 57 rows, 54 killed (m58 by `error_lost_banks` after the fresh-clone
-  run), m53 proved equivalent, m10 and m21 waived (`dv/mutants/waivers.txt`).
+- Mutants: 57 rows, 54 killed in the fresh-clone run, m53 proved equivalent,
+  m10 and m21 waived (`dv/mutants/waivers.txt`).
