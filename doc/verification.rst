@@ -1952,7 +1952,7 @@ Both runs gave the same results: every step passed, with the listed known
 issues (``mshr_retire:live`` undecided at its time limit, and the full points of
 ``u_w_order`` and ``u_gntd_buf`` not hit).
 
-A later run on commit 344287b, on eight cores with other builds beside it for
-its first minutes, passed in 21 min 38 s: lint 29 s, coverage 677 s, formal
+A later run on commit 344287b, on eight cores of an otherwise idle machine,
+passed in 21 min 38 s: lint 29 s, coverage 677 s, formal
 137 s, mutants 454 s with elab (289 s) beside them, 8,569 CPU-seconds. It has
 not been run pinned to two cores.
