@@ -65,6 +65,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # parasitics of detailed routing took up to 24 ps from paths repaired to zero
 # (register to output paths of yl2_mshr_ctl at the fast corner).
 export HOLD_SLACK_MARGIN = 40
+export HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(YL2_SRC)/syn/pnr/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(YL2_SRC)/syn/pnr/hold.tcl
 
 # per-corner slack and the routed net count, written at the end of the flow
 export POST_FINAL_REPORT_TCL = $(YL2_SRC)/syn/pnr/signoff.tcl
