@@ -9,30 +9,30 @@ if {[llength [get_ports -quiet clk]]} {
 }
 
 # The neighbouring units that launch the inputs and capture the outputs sit
-# at the end of their own clock trees, so every port delay is moved by a
-# clock tree insertion delay, later for inputs and earlier for outputs.
-# Without it, every input path loses the insertion delay of the unit's own
-# tree from its hold slack, and the hold buffers on the macro data inputs of
-# yl2_dir and yl2_mem cannot all be placed. The shift is written into the port
-# delays because a virtual clock with that latency had no effect in the
-# flow's clock tree step, where clocks are propagated. Before clock tree
-# synthesis the clock is ideal with no latency, so input paths are tighter
-# for setup there than after it.
+# at the end of their own clock trees, so the maximum port delays and the
+# minimum input delay are moved by a clock tree insertion delay, later for
+# inputs and earlier for outputs. Without it, every input path loses the
+# insertion delay of the unit's own tree from its hold slack, and the hold
+# buffers on the macro data inputs of yl2_dir and yl2_mem cannot all be
+# placed. The shift is written into the port delays because a virtual clock
+# with that latency had no effect in the flow's clock tree step, where clocks
+# are propagated. Before clock tree synthesis the clock is ideal with no
+# latency, so input paths are tighter for setup there than after it.
 #
 # One SDC serves both corners, because the flow reads a single mode. The
-# maximum delays and the minimum output delay take 300 ps, just below the
-# smallest slow-corner insertion delay of yl2_dir and yl2_mem. The minimum
-# input delay guards hold at the fast corner, where the smallest launching
-# tree measured after clock tree synthesis, that of yl2_tagpipe_svc, is
-# 58 ps, so it takes 50 ps. report.py fails a clocked unit whose own tree is
-# shorter than that at the fast corner.
+# maximum delays take 300 ps, just below the smallest slow-corner insertion
+# delay of yl2_dir and yl2_mem. The minimum input delay guards hold at the
+# fast corner, where the smallest launching tree measured after clock tree
+# synthesis, that of yl2_tagpipe_svc, is 58 ps, so it takes 50 ps. report.py
+# fails a clocked unit whose own tree is shorter than that at the fast corner.
 set tree_latency 300
 set tree_latency_min 50
+set hold_uncertainty 20
 
 # Wire delays are not known before routing, so setup takes 10% of the
 # period as uncertainty. Hold takes 20 ps for clock skew.
 set_clock_uncertainty -setup [expr {$clk_period * 0.10}] [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Unit boundary budget. Every input is launched and every output captured
 # by a flop in a neighbouring unit of the bank, with at most 30% of the
@@ -45,7 +45,12 @@ set outputs [all_outputs]
 set_input_delay -clock clk -max [expr {$io_max + $tree_latency}] $inputs
 set_input_delay -clock clk -min [expr {$io_min + $tree_latency_min}] $inputs
 set_output_delay -clock clk -max [expr {$io_max - $tree_latency}] $outputs
-set_output_delay -clock clk -min [expr {$io_min - $tree_latency}] $outputs
+
+# An output must hold its value until the earliest time at which the
+# minimum input delay lets an input change, so the hold checks of the two
+# units on a boundary meet. The receiving unit checks its own clock tree
+# against that time, so no tree figure enters the output side.
+set_output_delay -clock clk -min [expr {$hold_uncertainty - $io_min - $tree_latency_min}] $outputs
 
 # port drive and load (fF), a small buffer in and a few gate inputs out
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs

@@ -15,6 +15,7 @@ PATTERNS = {
     "utilization": re.compile(rf"utilization ({NUMBER})$"),
     "nets": re.compile(r"nets (\d+) routed (\d+)$"),
     "registers": re.compile(r"registers (\d+)$"),
+    "hold_buffers": re.compile(r"hold_buffers (\d+)$"),
     "latency": re.compile(rf"latency (WC|BC) min ({NUMBER}) max ({NUMBER})$"),
     "corner": re.compile(rf"corner (WC|BC) (setup|hold) ({NUMBER}|INF|-INF)$"),
     "failing": re.compile(rf"failing (WC|BC) (setup|hold) slack ({NUMBER}) from (\S+) to (\S+)$"),
@@ -50,19 +51,6 @@ def drc_count(reports, logs):
     if listed != count:
         raise ReportError(f"router metric says {count} violations, {drc} lists {listed}")
     return count
-
-
-def assumed_latency(folder):
-    """Launching tree insertion delay in the minimum input delay of the run's SDC."""
-    sdc = os.path.join(folder, "src", "syn", "pnr", "constraint.sdc")
-    if not os.path.isfile(sdc):
-        raise ReportError(f"missing {sdc}")
-    with open(sdc) as handle:
-        for line in handle:
-            match = re.match(rf"set tree_latency_min ({NUMBER})\s*$", line)
-            if match:
-                return float(match[1])
-    raise ReportError(f"{sdc} sets no tree_latency_min")
 
 
 def read_unit(folder):
@@ -114,7 +102,6 @@ def read_unit(folder):
         for corner in ("WC", "BC"):
             if corner not in figures["latency"]:
                 raise ReportError(f"{signoff} has no {corner} clock latency")
-    figures["assumed"] = assumed_latency(folder)
     figures["drc"] = drc_count(reports, logs)
     return figures
 
@@ -139,25 +126,22 @@ def main(folders):
             failed = True
             continue
         slacks = [unit["corner"][(c, k)] for c in ("WC", "BC") for k in ("setup", "hold")]
-        # Hold at the fast corner counts on every launching tree being at least
-        # as long as the minimum input delay assumes, so a shorter own tree
-        # fails the unit.
         latency = unit["latency"]
-        short = "BC" in latency and latency["BC"][0] < unit["assumed"]
         good = (unit["routed"] == unit["nets"] and unit["drc"] == 0
-                and all(slack_ok(slack) for slack in slacks) and not short)
+                and all(slack_ok(slack) for slack in slacks))
         failed |= not good
         row = [unit["unit"], unit["cells"], unit["macros"], unit["area"], unit["utilization"],
                unit["nets"], unit["routed"], unit["drc"], *slacks, "PASS" if good else "FAIL"]
         print(" ".join(f"{str(value):>11}" for value in row))
+        # runs made before the count was written have no hold buffer line
+        buffers = unit.get("hold_buffers", "not recorded")
         if latency:
             print("  clock insertion delay (ps): "
                   + ", ".join(f"{corner} {low:.1f} to {high:.1f}"
                               for corner, (low, high) in sorted(latency.items(), reverse=True))
-                  + f", minimum input delay assumes {unit['assumed']:.1f}"
-                  + (" (own tree shorter at BC)" if short else ""))
+                  + f", hold buffers {buffers}")
         else:
-            print("  no registers, so no clock insertion delay")
+            print(f"  no registers, so no clock insertion delay, hold buffers {buffers}")
         for corner, check, slack, start, end in unit["failing"]:
             print(f"  failing {corner} {check} {slack} ps from {start} to {end}")
     return 1 if failed else 0

@@ -27,6 +27,14 @@ puts $out [format "macros %d" $macros]
 puts $out [format "area %.1f" $area]
 puts $out [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
 
+# buffers added by hold repair, which the resizer names holdN
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+
 # Every signal net with two or more pins must carry a wire.
 set needed 0
 set routed 0
@@ -54,10 +62,10 @@ foreach corner $::env(CORNERS) {
 
 # Clock insertion delay of the unit's own tree, over the register clock
 # pins at the rising edge, because every register of the design is clocked
-# on it. report.py compares the fast-corner minimum with the minimum input
-# delay of the SDC.
+# on it.
 set registers [llength [all_registers -cells]]
 puts $out [format "registers %d" $registers]
+puts $out [format "hold_buffers %d" $hold_buffers]
 if {$registers > 0} {
   foreach corner $::env(CORNERS) {
     sta::redirect_string_begin
