@@ -2000,6 +2000,24 @@ Progress tests
        20 (59 + A + R) cycles after its AW handshake or acceptance, as in
        ``part_write_miss`` for its 20 line requests, then the lines read as
        above
+   * - ``held_random``
+     - Eight phases of 4,000 cycles on 80 lines, ten in each of two sets of
+       every bank. The cores load, store, evict and send ReadUncached,
+       WriteUncached (40% of them whole lines) and Atomics of every operation
+       and size. The I/O port writes whole lines and parts of lines and reads
+       them, with six IDs. Cleans and cleans and invalidates by address and by
+       set and way run one at a time. Each phase draws new classes and masks
+       from twelve ways (one, two, one or two, and four ways), new memory
+       latency and ready, and new ready of the cores and the I/O master.
+     - every core request granted, and every I/O transaction accepted and
+       answered, within 65 (59 + A + R + S + W) cycles, and every operation
+       done within 9 (59 + A + R + S + W) + 78 + S + W cycles, with A, R, S and
+       W the largest seen so far at the ports. At every idle point no way
+       outside the masks programmed so far holds a line, and after a clean by
+       address with no I/O write of its line open, memory holds a value of the
+       window. Every request kind above, a WriteUncached or Atomic miss and one
+       with snoops, an I/O write miss and a clean of an L1-owned line must be
+       reached.
 
 The interface specification states no response time under traffic. The
 bounds of the three partitioned tests are built from the idle figures so that

@@ -869,6 +869,7 @@ module tb_top;
   `include "errlost_tests.svh"
   `include "wrorder_tests.svh"
   `include "liveness_tests.svh"
+  `include "held_tests.svh"
 
   initial begin
     int value;
