@@ -15,7 +15,9 @@ checked with its own pipeline model, and the cases found while writing it are
 the rows starting "Re-staged pipeline". A fifth review covered that plan, and
 its rows start "Re-staged pipeline review". Two livelocks found at the
 ports were mended by held entries (Held entries in the microarchitecture),
-and a sixth review covered that change. Its rows start "Held entries". The
+and a sixth review covered that change. Its rows start "Held entries". A
+seventh review covered the constraints of the unit layouts, and its rows
+start "Layout constraints review". The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -531,3 +533,49 @@ issues.
      - low
      - Rows added for the replay and for the replay that finds its line lost.
      - none needed
+   * - Layout constraints review: a unit's output check lets its data reach
+       the port 1,712 ps after the clock edge, while the neighbour's input
+       check assumes 1,006 ps. Routed ``yl2_mshr_gnt`` passes its path from
+       ``take_gidx`` to ``ms_gntd_dest[0]`` with 90.1 ps from 1,006 ps, but
+       ``yl2_mshr_ctl`` drives ``take_gidx`` at 1,162 ps plus its own tree
+       after placement, so the path through both is short by about 200 ps
+       before the receiving unit's own logic.
+     - high
+     - None yet. The setup checks of neighbouring units meet only if the
+       output delay is the period less the uncertainty and the input delay,
+       which leaves no time for paths that pass through a unit from an input
+       to an output. Those need per-port budgets along the chain, or a timing
+       run of the routed units joined with their parasitics and their own
+       trees. Listed among the known issues.
+     - none
+   * - Layout constraints review: the minimum output delay asked for 202 ps
+       after the clock edge, while every receiving unit's hold check assumes
+       only 168 ps, so 35 ps of hold buffers per output were added for no
+       check.
+     - low
+     - The minimum output delay is the hold uncertainty less the minimum
+       input delay, so the two checks meet exactly at both corners whatever
+       the trees.
+     - ``make pnr`` of ``yl2_snoop`` and ``yl2_mshr_ctl``
+   * - Layout constraints review: the table of optimism and pessimism per
+       corner compared port delays with clock trees, but each unit's checks
+       take its own tree, so the trees cancel across a boundary and the real
+       gap is the one of the first row.
+     - medium
+     - The table now compares what a receiving unit assumes with what the
+       sending unit's own check gives.
+     - none needed
+   * - Layout constraints review: every output is loaded with 2 fF, which
+       leaves out the wire to the neighbouring unit. With 20 fF (about
+       100 um of wire) routed ``yl2_mshr_gnt`` fails setup at the slow corner
+       by 28.9 ps at ``dest_waited[30]``.
+     - medium
+     - None yet. Listed among the known issues.
+     - none
+   * - Layout constraints review: a higher limit of hold buffers lets units
+       finish whose padding, about twice as slow at the slow corner, falls
+       within the unchecked setup gap of the first row.
+     - medium
+     - The report gives the number of hold buffers of every unit. The gap
+       itself is open (first row).
+     - ``make pnr-report``

@@ -21,10 +21,9 @@ if {[llength [get_ports -quiet clk]]} {
 #
 # One SDC serves both corners, because the flow reads a single mode. The
 # maximum delays take 300 ps, just below the smallest slow-corner insertion
-# delay of yl2_dir and yl2_mem. The minimum input delay guards hold at the
-# fast corner, where the smallest launching tree measured after clock tree
-# synthesis, that of yl2_tagpipe_svc, is 58 ps, so it takes 50 ps. report.py
-# fails a clocked unit whose own tree is shorter than that at the fast corner.
+# delay of yl2_dir and yl2_mem. The minimum input delay takes 50 ps, a little
+# below the shortest fast-corner tree measured (yl2_tagpipe_svc, 58 ps), so
+# that a unit's own tree supplies part of what its outputs must hold.
 set tree_latency 300
 set tree_latency_min 50
 set hold_uncertainty 20
