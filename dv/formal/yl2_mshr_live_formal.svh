@@ -12,12 +12,14 @@
   localparam RELEASE_BOUND = 128;
 
   wire check = rst_n && !first_cycle;
-  wire start = tp_alloc_valid_t3 && ms_alloc_idx == {1'b0, pick};
+  wire start = tp_alloc_valid_t3 && ms_alloc_idx == pick;
 
   // A read without allocation and a grant without data cannot take a credit after allocation, so
-  // the tag pipeline hands them the requester's credit. yl2_tagpipe_sva asserts the same.
+  // the tag pipeline hands them the requester's credit. The maintenance entry has no grant.
+  // yl2_tagpipe_sva asserts the same.
   always @(*) begin
     if (tp_alloc_valid_t3 && tp_alloc_gnt_t3) begin
+      assume (tp_alloc_kind_t3 != KIND_MAINT);
       if (tp_alloc_kind_t3 == KIND_NOALLOC) assume (tp_alloc_gnt_data_t3 && tp_alloc_credit_t3);
       if (!tp_alloc_gnt_data_t3) assume (tp_alloc_credit_t3);
     end
@@ -44,11 +46,11 @@
   wire cmp_refused = ms_cmp_valid && !tp_cmp_ready;
   wire data_refused = u_mshr.u_ctl.dreq_valid_q && !dt_ms_ready;
   wire gntn_refused = u_mshr.u_ctl.gntn_valid_q && !tp_gntn_ready;
-  wire fill_last = mm_fill_valid && mm_fill_id == pick && beat1_q[pick];
-  wire snp_answer = sn_done_go && sn_done_idx == {1'b0, pick};
-  wire cmp_answer = tp_cmp_done_go && tp_cmp_done_idx == {1'b0, pick};
+  wire fill_last = mm_fill_valid && {1'b0, mm_fill_id} == pick && beat1_all[pick];
+  wire snp_answer = sn_done_go && sn_done_idx == pick;
+  wire cmp_answer = tp_cmp_done_go && tp_cmp_done_idx == pick;
   wire take_pending = u_mshr.u_ctl.credit_wait[pick];
-  wire release_answer = tp_release_valid_t3 && tp_release_idx_t3 == {1'b0, pick};
+  wire release_answer = tp_release_valid_t3 && tp_release_idx_t3 == pick;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +70,7 @@
       cmp_run_q    <= cmp_refused ? cmp_run_q + 8'd1 : 8'd0;
       data_run_q   <= data_refused ? data_run_q + 8'd1 : 8'd0;
       gntn_run_q   <= gntn_refused ? gntn_run_q + 8'd1 : 8'd0;
-      fill_age_q   <= rd_out_q[pick] && !fill_last ? fill_age_q + 8'd1 : 8'd0;
+      fill_age_q   <= rd_out_all[pick] && !fill_last ? fill_age_q + 8'd1 : 8'd0;
       snp_age_q    <= snp_out_q[pick] && !snp_answer ? snp_age_q + 8'd1 : 8'd0;
       cmp_age_q    <= cmp_out_q[pick] && !cmp_answer ? cmp_age_q + 8'd1 : 8'd0;
       credit_run_q <= take_pending && !tp_gntd_avail[src] ? credit_run_q + 8'd1 : 8'd0;
@@ -85,7 +87,7 @@
     assume (!cmp_refused || cmp_run_q < CMP_REFUSAL_BOUND);
     assume (!data_refused || data_run_q < DATA_REFUSAL_BOUND);
     assume (!gntn_refused || gntn_run_q < GNTN_REFUSAL_BOUND);
-    assume (!rd_out_q[pick] || fill_age_q < FILL_BOUND || fill_last);
+    assume (!rd_out_all[pick] || fill_age_q < FILL_BOUND || fill_last);
     assume (!snp_out_q[pick] || snp_age_q < SNP_DONE_BOUND || snp_answer);
     assume (!cmp_out_q[pick] || cmp_age_q < CMP_DONE_BOUND || cmp_answer);
     assume (!take_pending || tp_gntd_avail[src] || credit_run_q < CREDIT_BOUND);
@@ -111,7 +113,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (u_mshr.u_ctl.want_snp[pick]),
       .advance      (u_mshr.u_ctl.snp_load),
       .granted      (u_mshr.u_ctl.snp_grant[pick]),
@@ -122,7 +124,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (u_mshr.u_ctl.want_rd[pick]),
       .advance      (u_mshr.u_ctl.rd_load),
       .granted      (u_mshr.u_ctl.rd_grant[pick]),
@@ -133,7 +135,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_cmp),
       .advance      (u_mshr.u_ctl.cmp_load),
       .granted      (u_mshr.u_ctl.cmp_grant[pick]),
@@ -144,7 +146,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_take),
       .advance      (u_mshr.u_ctl.take_fire),
       .granted      (u_mshr.u_ctl.take_grant[pick]),
@@ -155,7 +157,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_dreq),
       .advance      (u_mshr.u_ctl.dreq_load),
       .granted      (u_mshr.u_ctl.dreq_grant[pick]),
@@ -166,7 +168,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_gntn),
       .advance      (u_mshr.u_ctl.gntn_load),
       .granted      (u_mshr.u_ctl.gntn_grant[pick]),
@@ -177,7 +179,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_rls),
       .advance      (u_mshr.u_ctl.rls_any),
       .granted      (u_mshr.u_ctl.rls_grant[pick]),
@@ -188,7 +190,7 @@
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_retire),
       .advance      (u_mshr.u_ctl.retire_any),
       .granted      (u_mshr.u_ctl.retire_grant[pick]),
@@ -226,7 +228,7 @@
   always @(*) assume (!port_first || port_run_q < FIRST_RUN_BOUND);
 
   wire [5:0] taker = u_mshr.u_ctl.f1_take ? {1'b0, u_mshr.u_ctl.f1_id_q} : u_mshr.u_ctl.take_gidx;
-  wire other_take = take_pending && ms_gntd_take && ms_gntd_dest == src && taker != {1'b0, pick};
+  wire other_take = take_pending && ms_gntd_take && ms_gntd_dest == src && taker != pick;
   wire late_alloc = take_pending && tp_alloc_valid_t3 && (tp_alloc_gnt_t3 || tp_alloc_hold_t3) &&
       tp_alloc_gnt_data_t3 && !tp_alloc_credit_t3 && tp_alloc_src_t3 == src;
   wire credit_free = tp_gntd_avail[src];
@@ -452,8 +454,8 @@
       .rst_n    (rst_n),
       .check    (check),
       .start    (start),
-      .pending  (rd_out_q[pick]),
-      .finished (!rd_need && !rd_held && !rd_out_q[pick]),
+      .pending  (rd_out_all[pick]),
+      .finished (!rd_need && !rd_held && !rd_out_all[pick]),
       .passed   (6'd0),
       .run      (fill_age_q),
       .elapsed_q(fill_elapsed)
@@ -673,7 +675,7 @@
 
   wire [18:0] step_pending = {want_retire && !hold, held, want_retire && hold, want_rls,
       act && busy && !gdat, want_gntn, act && busy && gdat, want_dreq, take_pending, cmp_out_q[pick],
-      cmp_held, want_cmp, closing, rd_out_q[pick], rd_held, u_mshr.u_ctl.want_rd[pick], snp_out_q[pick],
+      cmp_held, want_cmp, closing, rd_out_all[pick], rd_held, u_mshr.u_ctl.want_rd[pick], snp_out_q[pick],
       snp_held, u_mshr.u_ctl.want_snp[pick]};
   wire some_pending = |step_pending;
 
@@ -713,8 +715,9 @@
     if (check) begin
       retires_in_time : assert (!act || age_q <= LIVE_BOUND);
 
-      // grants that hold their credit from allocation
+      // grants that hold their credit from allocation, and none for the maintenance entry
       dataless_grant_credit : assert (!grant_pending || gdat || credit);
+      maintenance_no_grant : assert (!u_mshr.act_q[32] || !u_mshr.u_ctl.gnt_q[32]);
       noalloc_grant_forwarded : assert (!grant_pending || kind != KIND_NOALLOC || (gdat && credit && !fill0));
 
       // every cycle of an entry is a cycle of a pending step
@@ -755,7 +758,7 @@
 
   always @(*) begin
     if (check) begin
-      retires_after_release : cover (released_q && ms_retire_valid && ms_retire_idx == {1'b0, pick});
+      retires_after_release : cover (released_q && ms_retire_valid && ms_retire_idx == pick);
       credit_taken_ahead : cover (steal);
       credit_taken_ahead_twice : cover (steal && steals_q != 2'd0);
       miss_credit_taken_ahead_twice : cover (steal && steals_q != 2'd0 && kind == KIND_ALLOC);

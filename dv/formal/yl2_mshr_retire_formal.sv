@@ -34,7 +34,7 @@ module yl2_mshr_retire_formal (
     input sn_done_data,
 
     // the entry checked, fixed for the whole trace
-    input [4:0] pick
+    input [5:0] pick
 );
 
   localparam N = 33;
@@ -94,9 +94,20 @@ module yl2_mshr_retire_formal (
     end
   end
 
-  reg [4:0] pick_q;
+  reg [5:0] pick_q;
   always @(posedge clk) pick_q <= pick;
   always @(*) if (!first_cycle) assume (pick == pick_q);
+
+  // the live task also follows the maintenance entry, the others a miss entry
+`ifdef CHECK_LIVE
+  always @(*) assume (pick <= 6'd32);
+`else
+  always @(*) assume (pick < 6'd32);
+`endif
+
+  // reads of the maintenance entry never exist
+  wire [N-1:0] rd_out_all = {1'b0, rd_out_q};
+  wire [N-1:0] beat1_all = {1'b0, beat1_q};
 
   // state of the chosen entry
   wire act = u_mshr.act_q[pick];
@@ -131,7 +142,7 @@ module yl2_mshr_retire_formal (
   wire retire_passed = want_retire && !u_mshr.u_ctl.retire_grant[pick];
   wire passed = cmp_passed || take_passed || dreq_passed || gntn_passed || rls_passed || retire_passed;
 
-  wire retiring = ms_retire_valid && ms_retire_idx == {1'b0, pick};
+  wire retiring = ms_retire_valid && ms_retire_idx == pick;
 
   // counted cycles from the last fill beat
   reg tracked_q;
@@ -140,7 +151,7 @@ module yl2_mshr_retire_formal (
     if (!rst_n) begin
       tracked_q <= 1'b0;
       count_q   <= 6'd0;
-    end else if (mm_fill_valid && fill_beat && mm_fill_id == pick && u_mshr.u_ctl.ent_kind[pick] != KIND_TRANS) begin
+    end else if (mm_fill_valid && fill_beat && {1'b0, mm_fill_id} == pick && u_mshr.u_ctl.ent_kind[pick] != KIND_TRANS) begin
       tracked_q <= 1'b1;
       count_q   <= 6'd0;
     end else if (retiring) begin
@@ -155,9 +166,9 @@ module yl2_mshr_retire_formal (
   // is released, or the entry becomes held. An entry with a hold takes the credit of its
   // requester's replay when the grant has data. An entry whose grant has no way out never
   // retires.
-  wire closing = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_beat_q && u_mshr.u_ctl.f1_id_q == pick;
-  wire f1_holds = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_id_q == pick;
-  wire rd_held = u_mshr.u_ctl.rd_valid_q && u_mshr.u_ctl.rd_id_q == pick;
+  wire closing = u_mshr.u_ctl.f1_valid_q && u_mshr.u_ctl.f1_beat_q && {1'b0, u_mshr.u_ctl.f1_id_q} == pick;
+  wire f1_holds = u_mshr.u_ctl.f1_valid_q && {1'b0, u_mshr.u_ctl.f1_id_q} == pick;
+  wire rd_held = u_mshr.u_ctl.rd_valid_q && {1'b0, u_mshr.u_ctl.rd_id_q} == pick;
   wire [1:0] kind = u_mshr.u_ctl.ent_kind[pick];
   wire reads = kind == KIND_ALLOC || kind == KIND_NOALLOC;
   wire fill0 = u_mshr.u_ctl.fill0_q[pick];
@@ -166,9 +177,9 @@ module yl2_mshr_retire_formal (
   wire busy = u_mshr.u_ctl.gnt_busy_q[pick];
   wire snp_idle = !u_mshr.u_ctl.snp_need_q[pick] && !u_mshr.u_ctl.snp_wait_q[pick];
   wire rd_need = u_mshr.u_ctl.rd_need_q[pick];
-  wire snp_held = ms_snp_valid && ms_snp_idx == {1'b0, pick};
-  wire dreq_holds = u_mshr.u_ctl.dreq_valid_q && u_mshr.u_ctl.dreq_idx_q == {1'b0, pick};
-  wire gntn_holds = u_mshr.u_ctl.gntn_valid_q && u_mshr.u_ctl.gntn_idx_q == {1'b0, pick};
+  wire snp_held = ms_snp_valid && ms_snp_idx == pick;
+  wire dreq_holds = u_mshr.u_ctl.dreq_valid_q && u_mshr.u_ctl.dreq_idx_q == pick;
+  wire gntn_holds = u_mshr.u_ctl.gntn_valid_q && u_mshr.u_ctl.gntn_idx_q == pick;
   wire stuck = grant_pending && (kind == KIND_NOALLOC || (!gdat && !credit));
   wire [2:0] grant_steps = !grant_pending ? 3'd0 : {2'b00, gdat && !credit && !busy} + {2'b00, !busy} + 3'd1;
   wire [3:0] steps_left = {3'b000, !fill1} +
@@ -185,7 +196,7 @@ module yl2_mshr_retire_formal (
 
   // facts of the chosen entry shared by the bound and the live tasks
 `ifdef CHECK_FACTS
-  wire cmp_held = ms_cmp_valid && ms_cmp_idx == {1'b0, pick};
+  wire cmp_held = ms_cmp_valid && ms_cmp_idx == pick;
   wire cmp_need = u_mshr.u_ctl.cmp_need_q[pick];
   wire cmp_sent = u_mshr.u_ctl.cmp_sent_q[pick];
   wire cmp_done = u_mshr.u_ctl.cmp_done_q[pick];
@@ -196,30 +207,30 @@ module yl2_mshr_retire_formal (
 
       // reads and fills of the chosen entry against the harness records
       read_needed : assert (!act || !rd_need || (reads && !fill0 && !fill1 && !f1_holds && !rd_held &&
-                                                 !rd_out_q[pick]));
+                                                 !rd_out_all[pick]));
       maintenance_reads_nothing : assert (!u_mshr.u_ctl.rd_need_q[32]);
       read_after_snoop : assert (!act || !reads || rd_need || snp_idle);
       beat_in_fill_stage : assert (!f1_holds || (act && reads && !rd_need && !rd_held && !fill1 &&
-                                   (u_mshr.u_ctl.f1_beat_q ? fill0 && !rd_out_q[pick] :
-                                    !fill0 && rd_out_q[pick] && beat1_q[pick])));
+                                   (u_mshr.u_ctl.f1_beat_q ? fill0 && !rd_out_all[pick] :
+                                    !fill0 && rd_out_all[pick] && beat1_all[pick])));
       read_in_register : assert (!rd_held || (act && reads && !rd_need && snp_idle && !fill0 && !fill1 &&
-                                               !f1_holds && !rd_out_q[pick]));
-      read_out : assert (!rd_out_q[pick] || (act && reads && !rd_need && snp_idle && !fill1 && !closing));
-      first_beat_due : assert (!rd_out_q[pick] || beat1_q[pick] || (!fill0 && !f1_holds));
-      second_beat_due : assert (!rd_out_q[pick] || !beat1_q[pick] || fill0 || (f1_holds && !u_mshr.u_ctl.f1_beat_q));
-      no_read_no_beat : assert (rd_out_q[pick] || !beat1_q[pick]);
+                                               !f1_holds && !rd_out_all[pick]));
+      read_out : assert (!rd_out_all[pick] || (act && reads && !rd_need && snp_idle && !fill1 && !closing));
+      first_beat_due : assert (!rd_out_all[pick] || beat1_all[pick] || (!fill0 && !f1_holds));
+      second_beat_due : assert (!rd_out_all[pick] || !beat1_all[pick] || fill0 || (f1_holds && !u_mshr.u_ctl.f1_beat_q));
+      no_read_no_beat : assert (rd_out_all[pick] || !beat1_all[pick]);
       filled_in_order : assert (!act || !fill1 || fill0);
-      read_progress : assert (!act || !reads || rd_need || fill1 || rd_held || rd_out_q[pick] || f1_holds);
+      read_progress : assert (!act || !reads || rd_need || fill1 || rd_held || rd_out_all[pick] || f1_holds);
 
       // grants, snoops and completions of the chosen entry
       source_in_range : assert (!act || src <= 4'd8);
-      miss_kind : assert (!act || kind != KIND_MAINT);
+      entry_kind : assert (!act || (kind == KIND_MAINT) == (pick == 6'd32));
       noalloc_no_completion : assert (!act || kind != KIND_NOALLOC || !cmp_need);
       busy_in_register : assert (!act || !busy || (credit && u_mshr.u_ctl.gnt_q[pick] &&
                                  !u_mshr.u_ctl.gnt_done_q[pick] && kind != KIND_NOALLOC &&
                                  (gdat ? dreq_holds : gntn_holds)));
       busy_after_fill : assert (!act || !busy || (snp_idle && (!reads || (fill0 && fill1))));
-      filled_no_beat : assert (!act || !reads || !fill1 || (!f1_holds && !rd_out_q[pick]));
+      filled_no_beat : assert (!act || !reads || !fill1 || (!f1_holds && !rd_out_all[pick]));
       snoop_in_register : assert (!snp_held || (act && u_mshr.u_ctl.snp_wait_q[pick] && !snp_out_q[pick]));
       snoop_once : assert (!u_mshr.u_ctl.snp_need_q[pick] || (!u_mshr.u_ctl.snp_wait_q[pick] && !snp_held &&
                                                              !snp_out_q[pick]));
@@ -245,7 +256,7 @@ module yl2_mshr_retire_formal (
 
   // one task proves the bound, one the progress of the chosen entry and one the arbiter limits
 `ifdef CHECK_BOUND
-  wire held_now = ms_held_valid && ms_held_idx == {1'b0, pick};
+  wire held_now = ms_held_valid && ms_held_idx == pick;
 
   always @(*) begin
     if (rst_n && !first_cycle) begin
@@ -253,7 +264,7 @@ module yl2_mshr_retire_formal (
       held_within_bound : assert (!(held_now && tracked_q) || count_q <= RETIRE_BOUND);
 
       // the entry after its last fill beat
-      tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_q[pick] &&
+      tracked_entry : assert (!tracked_q || (act && reads && !rd_need && snp_idle && fill0 && !rd_out_all[pick] &&
                                              !rd_held));
       closing_counted_once : assert (!tracked_q || fill1 || (closing && count_q == 6'd0));
       steps_bound_count : assert (!tracked_q || stuck || {2'b00, count_q} + {4'b0000, steps_left} <= RETIRE_BOUND);
@@ -264,7 +275,7 @@ module yl2_mshr_retire_formal (
   // entry. The entry requests retirement from the next cycle on, so every cycle until it is
   // chosen is a pass.
   wire [5:0] release_idx[0:1];
-  assign release_idx[0] = {1'b0, pick};
+  assign release_idx[0] = pick;
   assign release_idx[1] = 6'd32;
 
   genvar r;
@@ -336,7 +347,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_cmp),
       .advance      (u_mshr.u_ctl.cmp_load),
       .granted      (u_mshr.u_ctl.cmp_grant[pick]),
@@ -347,7 +358,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_take),
       .advance      (u_mshr.u_ctl.take_fire),
       .granted      (u_mshr.u_ctl.take_grant[pick]),
@@ -358,7 +369,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_dreq),
       .advance      (u_mshr.u_ctl.dreq_load),
       .granted      (u_mshr.u_ctl.dreq_grant[pick]),
@@ -369,7 +380,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_gntn),
       .advance      (u_mshr.u_ctl.gntn_load),
       .granted      (u_mshr.u_ctl.gntn_grant[pick]),
@@ -380,7 +391,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_rls),
       .advance      (u_mshr.u_ctl.rls_any),
       .granted      (u_mshr.u_ctl.rls_grant[pick]),
@@ -391,7 +402,7 @@ module yl2_mshr_retire_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .check        (check),
-      .pick         ({1'b0, pick}),
+      .pick         (pick),
       .waiting      (want_retire),
       .advance      (u_mshr.u_ctl.retire_any),
       .granted      (u_mshr.u_ctl.retire_grant[pick]),
