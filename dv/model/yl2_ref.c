@@ -562,6 +562,30 @@ static int shown_absent(const line_t *entry, const op_t *op, const word_t *seen)
   return 0;
 }
 
+// Bytes of a line write that a grant shows absent lie under line writes that may follow it:
+// those granted after its issue and those this grant places. Stores, Atomics and older writes
+// do not count, so a write lost in one word is still found.
+static int covered_after(const line_t *entry, int word, const op_t *write, word_t seen) {
+  uint8_t covered = 0;
+  uint8_t differ = 0;
+  if (seen.poison) return 0;
+  for (int i = 0; i < RECENT; i++) {
+    const recent_t *recent = &entry->recent[i];
+    if (recent->op.used && recent->op.opcode == OPC_WRITE_UNCACHED &&
+        recent->granted > write->issued)
+      covered |= recent->op.mask[word];
+  }
+  for (int i = 0; i < OPS; i++) {
+    const op_t *other = &entry->ops[i];
+    if (other->used && other != write && other->opcode == OPC_WRITE_UNCACHED &&
+        ((other->absorbed >> word) & 1) && other->absorbed_at[word] == now)
+      covered |= other->mask[word];
+  }
+  for (int byte = 0; byte < 8; byte++)
+    if (((seen.value ^ write->data[word]) >> (8 * byte)) & 0xFF) differ |= (uint8_t)(1u << byte);
+  return (differ & write->mask[word] & (uint8_t)~covered) == 0;
+}
+
 // the requester became a sharer, so the data is the latest in the line's order
 static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
   // writes this observation shows absent are not searched for in any word
@@ -612,14 +636,15 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
   }
 
   // A line write is performed whole, so one placed in some word before this grant is also
-  // inside the other words it touches, where the bytes it writes may already have held its
-  // value and so placed nothing.
+  // inside the other words it touches. Its grant may reach the core after this one. In those
+  // words its bytes either held its value already or were covered by a later write.
   for (int i = 0; i < OPS; i++) {
     op_t *op = &entry->ops[i];
     if (!op->used || op->opcode != OPC_WRITE_UNCACHED || !op->absorbed || op->late) continue;
     for (int word = 0; word < WORDS; word++)
       if (op_touches(op, word) && !((op->absorbed >> word) & 1) && !unchecked(entry, word, now) &&
-          word_equal(op_apply(op, word, seen[word]), seen[word]))
+          (word_equal(op_apply(op, word, seen[word]), seen[word]) ||
+           covered_after(entry, word, op, seen[word])))
         place_op(op, word);
   }
 
