@@ -268,6 +268,104 @@
     end
   end
 
+  // Held entries under load. Memory reads take 20 cycles. In the clean case every B of the
+  // bank comes 200 cycles after its write, so the 16 write slots and the 32 writeback entries
+  // behind them stay busy while stores of fresh lines keep the sets full of dirty lines.
+  localparam int LIVENESS_STREAM_READ = 20;
+  localparam int LIVENESS_STREAM_B = 200;
+  localparam int LIVENESS_STREAM_CAPACITY = 4;
+  localparam int LIVENESS_WRITE_SLOTS = 16;
+  localparam int LIVENESS_WARM_WRITES = 64;
+  localparam int LIVENESS_WARM_LIMIT = 30000;
+  localparam int LIVENESS_STREAM_LIMIT = 12000;
+  localparam int LIVENESS_DRAIN = 40000;
+
+  // The liveness proof assumes that a held entry is released within 128 cycles of becoming held.
+  localparam int LIVENESS_RELEASE = 128;
+  localparam int LIVENESS_LOAD_SET = 9;
+  localparam int LIVENESS_LOAD_ROUNDS = 2;
+  localparam int LIVENESS_LOAD_WATCH = 20000;
+  localparam int LIVENESS_HOT_LINES = 16;
+  localparam int LIVENESS_HOT_PCT = 50;
+  localparam int LIVENESS_GRANT_READY = 30;
+
+  // stores of fresh lines from the streaming cores, or loads of the hot lines
+  bit liveness_stream_on = 1'b0;
+  int liveness_stream_bank;
+  int liveness_stream_first;
+  int liveness_stream_hot_pct;
+  longint liveness_stream_pushed;
+  logic [41:0] liveness_hot[$];
+
+  always @(negedge clk) begin
+    if (rst_n && liveness_stream_on)
+      for (int core = liveness_stream_first; core < CORES; core++)
+        if (cmd_queue[core].size() < 2) begin
+          int draw;
+          int pick;
+          logic [41:0] line;
+          draw = int'($urandom_range(99));
+          if (liveness_hot.size() > 0 && draw < liveness_stream_hot_pct) begin
+            pick = int'($urandom_range(liveness_hot.size() - 1));
+            line = liveness_hot[pick];
+            push(core, CMD_LOAD, {line, 3'(core), 3'd0});
+          end else begin
+            liveness_next_tag++;
+            pick = int'($urandom_range(SETS - 1));
+            line = make_line(liveness_stream_bank, pick, liveness_next_tag, SET_BITS);
+            push(core, CMD_STORE, {line, 3'(core), 3'd0});
+          end
+          liveness_stream_pushed++;
+        end
+  end
+
+  // writes of one bank from AW valid to B, and the most outstanding at once
+  bit liveness_wb_on = 1'b0;
+  int liveness_wb_bank;
+  int liveness_wb_max;
+  int liveness_wb_issued;
+  int liveness_wb_answered;
+  int liveness_wb_open;
+  int liveness_wb_peak;
+  bit liveness_wb_shown;
+  longint liveness_wb_shown_cycle;
+  longint liveness_wb_start[LIVENESS_WRITE_SLOTS];
+  bit liveness_wb_started[LIVENESS_WRITE_SLOTS];
+
+  always @(posedge clk) begin
+    if (rst_n && liveness_wb_on) begin
+      int bank;
+      bank = liveness_wb_bank;
+      if (m_axi_awvalid[bank]) begin
+        if (!liveness_wb_shown) begin
+          liveness_wb_shown = 1'b1;
+          liveness_wb_shown_cycle = cycle_count;
+        end
+        if (m_axi_awready[bank]) begin
+          int id;
+          id = int'(m_axi_awid[bank*5+:4]);
+          liveness_wb_shown = 1'b0;
+          liveness_wb_start[id] = liveness_wb_shown_cycle;
+          liveness_wb_started[id] = 1'b1;
+          liveness_wb_issued++;
+        end
+      end
+      if (m_axi_bvalid[bank] && m_axi_bready[bank]) begin
+        int id;
+        id = int'(m_axi_bid[bank*5+:4]);
+        if (liveness_wb_started[id]) begin
+          if (int'(cycle_count - liveness_wb_start[id]) > liveness_wb_max)
+            liveness_wb_max = int'(cycle_count - liveness_wb_start[id]);
+          liveness_wb_started[id] = 1'b0;
+          liveness_wb_answered++;
+        end
+      end
+      liveness_wb_open = 0;
+      foreach (liveness_wb_started[id]) if (liveness_wb_started[id]) liveness_wb_open++;
+      if (liveness_wb_open > liveness_wb_peak) liveness_wb_peak = liveness_wb_open;
+    end
+  end
+
   class liveness_tests;
 
     static function void fail(input logic [47:0] addr, input string text);
@@ -979,6 +1077,304 @@
       if (late == 0) read_back(lines, what);
     endtask
 
+    // held entries under load
+
+    static function void wb_watch_start(input int bank);
+      liveness_wb_bank = bank;
+      liveness_wb_max = 0;
+      liveness_wb_issued = 0;
+      liveness_wb_answered = 0;
+      liveness_wb_open = 0;
+      liveness_wb_peak = 0;
+      liveness_wb_shown = 1'b0;
+      foreach (liveness_wb_started[id]) liveness_wb_started[id] = 1'b0;
+      liveness_wb_on = 1'b1;
+    endfunction
+
+    static function void stream_start(input int bank, input int first, input int hot_pct);
+      liveness_stream_bank = bank;
+      liveness_stream_first = first;
+      liveness_stream_hot_pct = hot_pct;
+      liveness_stream_pushed = 0;
+      liveness_stream_on = 1'b1;
+    endfunction
+
+    // every core request of the streams granted once they stop
+    static task drain(input string what);
+      bit done;
+      longint start;
+      string state;
+      liveness_stream_on = 1'b0;
+      start = cycle_count;
+      wb_tests::wait_cores(32, LIVENESS_DRAIN, done);
+      state = done ? "quiet" : "still busy";
+      $display("LIVENESS %s: %0d stream commands, cores %s from cycle %0d to %0d", what,
+               liveness_stream_pushed, state, start, cycle_count);
+      if (!done) begin
+        fail(0, $sformatf("%s: core requests not all granted within %0d cycles of the end of the stream at cycle %0d",
+                          what, LIVENESS_DRAIN, start));
+        dump_pending();
+      end
+    endtask
+
+    // Core 0 holds line X of bank 0 in M and a clean of X by address starts while cores 1 to 7
+    // store to fresh lines of the bank, whose sets are full of dirty lines by then.
+    static task test_clean_dirty_stream();
+      logic [41:0] line;
+      logic [47:0] addr;
+      int way;
+      logic [DIR_BITS-1:0] dir;
+      logic [31:0] unused;
+      logic [31:0] status;
+      logic [31:0] irq_status;
+      logic [511:0] memory;
+      logic [1:0] poison;
+      bit error;
+      longint warm_start;
+      longint start;
+      longint done;
+      longint stream_end;
+      longint snoop_time;
+      longint write_time;
+      longint bound;
+      int fixed;
+      int writes;
+      int issued;
+      int peak;
+      int write_max;
+      string what;
+      string problems[$];
+
+      what = "clean by address under a dirty-miss stream";
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, LIVENESS_STREAM_READ, 100, 1'b0, 1'b0);
+      wrorder_tests::write_latency(0, LIVENESS_STREAM_B);
+      for (int core = 1; core < CORES; core++) capacity[core] = LIVENESS_STREAM_CAPACITY;
+      line = fresh_line(0, LIVENESS_CLEAN_SET);
+      addr = {line, 6'd0};
+      push(0, CMD_STORE, addr);
+      wait_idle(32);
+      if (yl2_ref_l1_state(0, longint'(line)) != ST_M || !dir_lookup(line, way, dir)) begin
+        fail(addr, $sformatf("%s set-up: line not held by core 0 in M and present in the L2", what));
+        return;
+      end
+
+      // the stream until every write slot of bank 0 is busy
+      wb_watch_start(0);
+      stream_start(0, 1, 0);
+      warm_start = cycle_count;
+      while (cycle_count < warm_start + longint'(LIVENESS_WARM_LIMIT) &&
+             (liveness_wb_issued < LIVENESS_WARM_WRITES || liveness_wb_open < LIVENESS_WRITE_SLOTS))
+        @(negedge clk);
+      $display("LIVENESS %s: stream from cycle %0d, %0d writes of bank 0 issued and %0d outstanding by cycle %0d",
+               what, warm_start, liveness_wb_issued, liveness_wb_open, cycle_count);
+      if (liveness_wb_open < LIVENESS_WRITE_SLOTS) begin
+        fail(addr, $sformatf("%s set-up: %0d of %0d write slots of bank 0 busy after %0d cycles of stream",
+                             what, liveness_wb_open, LIVENESS_WRITE_SLOTS, LIVENESS_WARM_LIMIT));
+        drain(what);
+        return;
+      end
+
+      // the clean, with the stream going on
+      wb_watch_start(0);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_MNT_DONE);
+      csr_tests::csr_write("MNT_ADDR_LO", {addr[31:6], 6'd0});
+      csr_tests::csr_write("MNT_ADDR_HI", {16'd0, addr[47:32]});
+      clean_watch_start(line);
+      csr_tests::csr_access(1'b1, csr_tests::csr_off("MNT_CMD"), 32'(CSR_MNT_CLEAN), 4'hF, unused,
+                            error);
+      start = cycle_count;
+      if (error) problems.push_back("MNT_CMD refused");
+      done = -1;
+      while (done < 0 && cycle_count < start + longint'(LIVENESS_STREAM_LIMIT)) begin
+        @(negedge clk);
+        if (irq) done = cycle_count;
+      end
+      liveness_stream_on = 1'b0;
+      stream_end = cycle_count;
+      issued = liveness_wb_issued;
+      peak = liveness_wb_peak;
+      write_max = liveness_wb_max;
+
+      // the end of the clean once the stream has stopped
+      while (done < 0 && cycle_count < stream_end + longint'(LIVENESS_DRAIN)) begin
+        @(negedge clk);
+        if (irq) done = cycle_count;
+      end
+      drain(what);
+      liveness_clean_on = 1'b0;
+      liveness_wb_on = 1'b0;
+      writes = liveness_aw_valid.size();
+      memory_line(line, memory, poison);
+      csr_tests::csr_read("STATUS", status);
+      csr_tests::csr_read("IRQ_STATUS", irq_status);
+      csr_tests::csr_clear_status(32'h1 << CSR_IRQ_MNT_DONE);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h0);
+
+      // Bound: three maintenance lookups (the first, the second that finds no writeback entry,
+      // and its repeat), each within the 16-cycle share, the Atomic hit with snoops (30 + S) and
+      // the clean's own write W, as in clean_upgrade. On top comes the wait
+      // for a writeback entry. Writes leave in order of readiness, so at the worst every one of
+      // the 32 writeback entries is busy when the second lookup parks and those entries drain
+      // through the 16 write slots in two rounds of the longest AW-to-B time seen.
+      snoop_time = liveness_offer.size() > 0 && liveness_answer.size() > 0 ?
+          liveness_answer[0] - liveness_offer[0] : -1;
+      write_time = liveness_aw_valid.size() > 0 && liveness_b.size() > 0 ?
+          liveness_b[0] - liveness_aw_valid[0] : -1;
+      fixed = (LIVENESS_MNT_LOOKUPS + 1) * LIVENESS_MNT_SHARE + LIVENESS_SNOOP_FIXED;
+      bound = longint'(fixed) + snoop_time + write_time + longint'(2 * write_max);
+      $display("LIVENESS %s of %h: MNT_CMD at cycle %0d, stream stopped at %0d, done at %0d, bound %0d (S %0d, W %0d, longest write %0d), %0d SnoopDowngrade (offered at %s, answered at %s), %0d writes of X (AW at %s, B at %s), bank 0 issued %0d writes with up to %0d outstanding while the stream ran",
+               what, addr, start, stream_end, done, bound, snoop_time, write_time, write_max,
+               liveness_downgrades, cycles_of(liveness_offer), cycles_of(liveness_answer), writes,
+               cycles_of(liveness_aw_valid), cycles_of(liveness_b), issued, peak);
+
+      if (peak < LIVENESS_WRITE_SLOTS)
+        problems.push_back($sformatf("bank 0 had at most %0d of %0d writes outstanding while the stream ran, stream too light",
+                                     peak, LIVENESS_WRITE_SLOTS));
+      if (done < 0)
+        problems.push_back($sformatf("clean not done by cycle %0d, %0d cycles after MNT_CMD (STATUS %h, IRQ_STATUS %h)",
+                                     cycle_count, cycle_count - start, status, irq_status));
+      else if (snoop_time < 0 || write_time < 0)
+        problems.push_back("bound of the clean not known, snoop response or writeback of X missing");
+      else if (done - start > bound)
+        problems.push_back($sformatf("clean done at cycle %0d, %0d cycles after MNT_CMD at %0d, bound %0d (%0d + S %0d + W %0d + 2 x %0d), %s",
+                                     done, done - start, start, bound, fixed, snoop_time, write_time,
+                                     write_max, done > stream_end ? "after the stream stopped" :
+                                     "while the stream ran"));
+      if (done >= 0 && (status[1] || !irq_status[CSR_IRQ_MNT_DONE]))
+        problems.push_back($sformatf("after the clean STATUS %h and IRQ_STATUS %h", status, irq_status));
+      if (done >= 0 && liveness_b.size() > 0 && liveness_b[0] > done)
+        problems.push_back($sformatf("clean done at cycle %0d before its write was answered at %0d",
+                                     done, liveness_b[0]));
+
+      // X snooped once and its dirty data written to memory once
+      if (liveness_downgrades != 1)
+        problems.push_back($sformatf("%0d SnoopDowngrades of X to core 0, expected exactly one",
+                                     liveness_downgrades));
+      if (liveness_invalidates != 0)
+        problems.push_back($sformatf("%0d SnoopInvalidates of X to core 0, expected none",
+                                     liveness_invalidates));
+      if (liveness_answer.size() == 0 || !liveness_answer_dirty[0])
+        problems.push_back("no snoop response of X with the dirty data of core 0");
+      if (writes != 1)
+        problems.push_back($sformatf("%0d memory writes of X from cycle %0d to %0d, expected one",
+                                     writes, start, cycle_count));
+      if (liveness_answer.size() > 0 && liveness_answer_dirty[0] && writes > 0 &&
+          (memory != liveness_answer_data[0] || poison != 2'b00))
+        problems.push_back($sformatf("memory holds X with poison %b and %s core 0's snoop data after the clean",
+                                     poison, memory == liveness_answer_data[0] ? "with" : "without"));
+      if (yl2_ref_l1_state(0, longint'(line)) != ST_S)
+        problems.push_back($sformatf("core 0 holds X in state %0d after the clean, expected S",
+                                     yl2_ref_l1_state(0, longint'(line))));
+
+      foreach (problems[index]) fail(addr, {what, ": ", problems[index]});
+      if (writes > 0)
+        yl2_ref_window_final(longint'(line), memory, int'(poison), start, {what, ", memory"});
+      wrorder_tests::write_latency(0, 20);
+      for (int core = 1; core < CORES; core++) capacity[core] = 64;
+    endtask
+
+    // cores 0 to 3 each send one request to each of four lines, in rotated orders, WriteUncached
+    // to lines 0 and 2 and Atomic adds to lines 1 and 3
+    static function void push_mixed(input logic [41:0] lines[4]);
+      for (int core = 0; core < 4; core++)
+        for (int step = 0; step < 4; step++) begin
+          int target;
+          target = (core + step) % 4;
+          if (target % 2 == 1)
+            push_atomic(core, {lines[target], 6'd0}, AMO_ADD, 1'b1,
+                        (64'h1 << (4 * core + target)) | (64'(core + 1) << 32));
+          else push_write(core, {lines[target], 6'd0}, '1, 1'b1);
+        end
+    endfunction
+
+    // Cores 0 to 3 are in class 0, which may allocate way 0 alone, and send WriteUncached and
+    // Atomic requests to four lines of one set of bank 0. Cores 4 to 7 are in class 1 (ways 1 to
+    // 15) and keep loads of lines the L2 holds and stores of fresh lines of the bank coming,
+    // while they take grants in 30% of cycles (+grant_ready sets the figure).
+    static task test_held_replay_load();
+      logic [41:0] lines[LIVENESS_LOAD_ROUNDS][4];
+      longint start;
+      longint bound;
+      int granted;
+      int late;
+      int set;
+      int ready;
+      string what;
+
+      if (!$value$plusargs("grant_ready=%d", ready)) ready = LIVENESS_GRANT_READY;
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      csr_tests::csr_write("CLASS_MAP", 32'h0000_5500);
+      csr_tests::csr_write("WAY_MASK0", 32'h0001);
+      csr_tests::csr_write("WAY_MASK1", 32'hFFFE);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        memory_knobs(bank, LIVENESS_STREAM_READ, 100, 1'b0, 1'b0);
+        wrorder_tests::write_latency(bank, LIVENESS_STREAM_READ);
+      end
+      liveness_hot.delete();
+      for (int index = 0; index < LIVENESS_HOT_LINES; index++) begin
+        liveness_hot.push_back(fresh_line(0, 3 * index + 1));
+        push(4 + index % 4, CMD_LOAD, {liveness_hot[index], 6'd0});
+      end
+      wait_idle(32);
+
+      for (int core = 4; core < CORES; core++) begin
+        capacity[core] = LIVENESS_STREAM_CAPACITY;
+        grant_ready_pct[core] = ready;
+      end
+      stream_start(0, 4, LIVENESS_HOT_PCT);
+      run_cycles(500);
+
+      late = 0;
+      for (int round = 0; round < LIVENESS_LOAD_ROUNDS; round++) begin
+        set = LIVENESS_LOAD_SET + 8 * round;
+        what = $sformatf("WriteUncached and Atomic misses to bank 0 set %0d under load", set % SETS);
+        for (int index = 0; index < 4; index++) lines[round][index] = fresh_line(0, set);
+        log_start(0, set % SETS);
+
+        // Reads issued before the round are timed from its start, so that R is not taken from
+        // a stale record.
+        foreach (liveness_ar_cycle[id]) liveness_ar_cycle[id] = cycle_count;
+        push_mixed(lines[round]);
+        start = cycle_count;
+        granted = 0;
+        while (cycle_count < start + longint'(LIVENESS_LOAD_WATCH) && granted < LIVENESS_REQUESTS) begin
+          @(negedge clk);
+          granted = core_granted();
+        end
+        liveness_log_on = 1'b0;
+
+        // Bound: each request may need a miss of its own after the one before it has retired,
+        // as in part_write_miss (25 + A + R + 34), and its entry may then stay held for the
+        // 128-cycle release that the liveness proof assumes.
+        bound = request_bound(LIVENESS_REQUESTS) + longint'(LIVENESS_REQUESTS * LIVENESS_RELEASE);
+        $display("LIVENESS %s: %0d accepted, %0d granted by cycle %0d, bound %0d cycles per request (A %0d, R %0d, %0d reads), longest %0d cycles",
+                 what, liveness_requests.size(), granted, cycle_count, bound, liveness_a_max,
+                 liveness_r_max, liveness_reads, longest_request());
+        late += check_requests(LIVENESS_REQUESTS, bound, what);
+      end
+
+      drain("held replays under load");
+      for (int core = 4; core < CORES; core++) begin
+        capacity[core] = 64;
+        grant_ready_pct[core] = 100;
+      end
+      liveness_hot.delete();
+      if (late == 0)
+        for (int round = 0; round < LIVENESS_LOAD_ROUNDS; round++)
+          read_back(lines[round], $sformatf("held replays under load, round %0d", round));
+    endtask
+
+    static function longint longest_request();
+      longint longest;
+      longest = 0;
+      foreach (liveness_requests[index])
+        if (liveness_requests[index].grant >= 0 &&
+            liveness_requests[index].grant - liveness_requests[index].accept > longest)
+          longest = liveness_requests[index].grant - liveness_requests[index].accept;
+      return longest;
+    endfunction
+
   endclass
 
   `TB_TEST(clean_upgrade, liveness_tests::test_clean_upgrade())
@@ -987,3 +1383,5 @@
   `TB_TEST(part_write_miss, liveness_tests::test_part_write_miss())
   `TB_TEST(part_atomic_miss, liveness_tests::test_part_atomic_miss())
   `TB_TEST(part_io_write_miss, liveness_tests::test_part_io_write_miss())
+  `TB_TEST(clean_dirty_stream, liveness_tests::test_clean_dirty_stream())
+  `TB_TEST(held_replay_load, liveness_tests::test_held_replay_load())
