@@ -230,9 +230,10 @@ Lookup sources in priority order are replays of parked requests, evictions,
 new requests (round robin over sources, prefetches among them), and the
 service lookups of maintenance, flush and scrub. A service lookup is issued
 when the input queue offers nothing. A maintenance lookup that has waited 15
-cycles takes T0 ahead of the queue, and a flush or scrub lookup does so after
-one cycle, so maintenance gets a lookup at least once in every 16 cycles in
-which T0 may issue and the walks once in every two.
+cycles takes T0 ahead of the queue. A flush or scrub lookup does so after one
+cycle, and so does a maintenance lookup that holds the writeback claim
+(Maintenance, flush and scrub). Maintenance therefore gets a lookup at least
+once in every 16 cycles in which T0 may issue and the walks once in every two.
 
 T0 takes the grant credits a request may need: one grant-with-data credit for
 ReadShared, ReadUnique, ReadUncached and Atomic, one grant-without-data credit
@@ -337,6 +338,7 @@ Outcomes of T3
      - the line is held by an entry (a held one included, for every request
        but its requester's replay), no entry is free, every allowed way of
        the set is reserved, or no writeback entry is free for a dirty victim
+       or a service lookup has claimed the next one freed
      - the request keeps its input slot and records its wake event: one
        entry, any entry, an entry of its set, or a writeback entry
    * - ECC replay
@@ -453,11 +455,35 @@ already there and no new one is reserved. The walk pulses
 wakes those requests like a retirement in the set. While the walk is parked
 on a writeback entry (``flush_wb_claim``), a request lookup that needs one
 parks on the writeback wake event, so the next freed entry is taken by the
-walk. The claim ends with the walk's next lookup outcome that is not a park
-on a writeback entry, or when the walk leaves the set. Its end
+walk unless a maintenance operation has claimed it. The claim ends with the
+walk's next lookup outcome that is neither a park on a writeback entry nor a
+repeat of the lookup, or when the walk leaves the set. A lookup is repeated
+after a tag or state error, and when a wake event during the lookup turns its
+park into a replay. A repeat keeps the claim, because the requests woken by
+the same freed entry would otherwise take it first. The end of the claim
 (``flush_wb_release``) wakes the requests parked on the writeback event like
 a freed entry, because the walk may end the claim without taking an entry and
 no further entry may be freed.
+
+A maintenance operation claims writeback entries in the same way, ahead of
+the walk. When a maintenance lookup parks on the writeback wake event,
+``mnt_wb_claim`` is set, and so it is when the lookup decided to park on it
+but an entry freed during the lookup turned the park into a replay. Without
+the second case the requests woken by that free could take it, and under a
+steady stream of frees the maintenance lookup could meet every free this way. While it is set, a request lookup whose victim needs
+a writeback entry parks on the writeback wake event, and so does a walk
+lookup that needs one. The woken maintenance lookup takes T0 after one cycle,
+so misses with dirty victims wait for only a few cycles per freed entry. The
+claim ends as the walk's does, with the operation's next lookup outcome that
+is neither a park on a writeback entry nor a repeat. Its end
+(``mnt_wb_release``) wakes the requests and the walk parked on the writeback
+event, for the same reason as the walk's. While the claim is set, a
+writeback entry can be reserved only by the maintenance lookup or by the
+action on an uncorrectable state word, which also needs the maintenance entry
+to be free. The walk gives way because the operation needs one entry, whereas
+the walk could take one for every dirty line it passes before it reaches the
+operation's set. One claim is enough, because a bank runs one maintenance
+operation at a time.
 
 Flush and scrub both want T0 for long stretches. When both want it, the one
 that did not take the last service lookup goes first, so each gets at least
@@ -799,6 +825,11 @@ following.
   those vectors.
 * The request queue per bank adds one cycle ahead of the bank and nothing
   inside it. The arrival eligibility from the lane header is unchanged.
+* While the walk's or the maintenance operation's writeback claim is set, a
+  freed writeback entry gives no held wake to a request, because the claimant
+  is its holder. The end of a claim gives held wakes only for entries still
+  free then, and the maintenance and walk lookups compare the free count less
+  the holds of requests.
 
 If that change is not adopted, the wake rule of the re-staged pipeline is
 open.
@@ -977,15 +1008,22 @@ entry's completion writes the word again, or the requester's replay of a
 held entry finds it and starts over as above.
 
 A held clean that finds no free writeback entry parks on the writeback wake
-event with the maintenance entry held, and misses woken by the same freed
-entry can take it first.
+event with the maintenance entry held and sets the maintenance claim on
+writeback entries (``mnt_wb_claim``, Maintenance, flush and scrub). No request
+or walk lookup can then take a freed entry, and the action on an uncorrectable
+state word cannot either, because the clean holds the maintenance entry. The
+clean's second lookup therefore takes the first writeback entry freed after
+it parked, and releases the maintenance entry in the same lookup, unless it
+meets an uncorrectable state word and starts over as above.
 
 An entry becomes held within the retirement bound, counted as for its
 retirement, with the credit take of an Atomic's entry as the step of its
 grant. It retires within the bound counted from its release, whose steps are
 only the retirement itself. The wait for the release is not bounded by the
-entry. It depends on the requester's replay winning T0, and the liveness
-proof takes it as an environment bound (Progress of the miss entries in the
+entry. It depends on the requester's replay winning T0, and for a held clean
+that needs a writeback entry also on one being freed, which waits for the
+memory's write responses. The liveness proof takes the release as an
+environment bound, so that bound also assumes the free (Progress of the miss entries in the
 verification document). The read ID reuse figure of the interface
 specification holds for entries that are not held.
 

@@ -514,10 +514,15 @@ issues.
    * - Held entries review: a held clean whose second lookup finds no free
        writeback entry waits while replayed misses take every freed one.
      - medium
-     - None yet. Reserving the writeback entry at the first lookup needs the
-       owner's snoop data written to the array and the writeback entry
-       together. Listed among the known issues.
-     - none
+     - A maintenance lookup that parks on the writeback wake event claims the
+       next freed entry (``mnt_wb_claim``). Request and flush walk lookups
+       that need one park until the claim ends, and the maintenance lookup
+       takes T0 one cycle after it is woken. Both claims are kept over a
+       repeated lookup, because the misses woken by the freed entry would
+       otherwise take it first.
+     - ``clean_dirty_stream``, ``a_mnt_wb_claim`` and ``a_mnt_claim_share``
+       in every run, lookup testbench ``flush_hot`` for the walk's claim
+       over a repeated lookup
    * - Held entries review: recognizing the replay by its source lets a
        prefetch of the core, or the second request of one I/O line, release
        the entry.

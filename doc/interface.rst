@@ -1069,6 +1069,11 @@ for its lookups and snoops, not for the writes to memory that it caused, which
 full traffic a bank gives a maintenance operation a lookup at least once in
 every 16 cycles in which its lookup pipeline can take one.
 
+An operation that writes a line to memory needs a free writeback entry of the
+bank. While it waits for one, every request and flush walk lookup of the bank
+that needs a writeback entry waits as well, so the next entry freed goes to
+the operation, unless the action on an uncorrectable state word takes it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1105,7 +1110,9 @@ The walk's progress does not depend on the traffic, because of three rules:
   leaves the set. Hits that need no snoops, evictions and merges into an
   existing entry go ahead.
 * While the walk waits for a free writeback entry, a request that needs one
-  waits as well, so the next entry freed goes to the walk.
+  waits as well, so the next entry freed goes to the walk. A maintenance
+  operation that waits for one at the same time takes it first, and the walk
+  takes the entry freed after that.
 * The walk gets a lookup in at least one of every two cycles in which the
   bank's lookup pipeline can take a lookup, or one of every four while a
   patrol scrub is also due.
@@ -1115,7 +1122,8 @@ way of a set also ends it, so a set needs at most 16 lookups (one when it
 is empty). The walk waits only for a miss entry that held a way of the set
 when the walk reached it, for the maintenance entry (one line held by L1s
 at a time) and for a free writeback entry. Each wait ends at the next
-retirement of such an entry or at the next freed writeback entry.
+retirement of such an entry or at the next freed writeback entry that no
+maintenance operation waits for.
 
 Under any traffic a bank's walk leaves each set within 68 cycles in which
 its lookup pipeline can take a lookup, counted from the cycle in which the

@@ -98,6 +98,8 @@ module yl2_tagpipe_sva #(
     input [        $clog2(SETS)-1:0] tp_alloc_set_t3,
     input                            flush_lock_t3,
     input                            flush_wb_claim,
+    input                            mnt_wb_claim,
+    input                            tp_wb_poison_t3,
     input                            svc_set_left_valid,
     input                            flush_walking,
     input                            flush_parked,
@@ -415,6 +417,16 @@ module yl2_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_wb_alloc_t3 && !t3_service && flush_wb_claim |->
       tp_alloc_valid_t3 && tp_alloc_kind_t3 == KIND_MAINT);
+
+  // under the maintenance claim only maintenance and the lost-state action take one
+  a_mnt_wb_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_t3 && mnt_wb_claim |-> tp_wb_poison_t3 || (t3_service && !t3_svc_kind[1]));
+
+  wire claim_wants_t0 = svc_valid_t0 && !svc_kind_t0[1] && mnt_wb_claim;
+  a_mnt_claim_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not ((claim_wants_t0 && pick_enable_t0 && !svc_pick_t0) [*2]));
 
   // Per-set bounds of the walks, in cycles in which T0 may issue, with more
   // for every walk lookup that neither handles a way nor ends the set. The

@@ -308,6 +308,8 @@ module yl2_tagpipe #(
   wire                   flush_lock_t3;
   wire                   flush_wb_claim;
   wire                   flush_wb_release;
+  wire                   mnt_wb_claim;
+  wire                   mnt_wb_release;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   flush_walking;
@@ -446,6 +448,8 @@ module yl2_tagpipe #(
       .flush_lock_t3      (flush_lock_t3),
       .flush_wb_claim     (flush_wb_claim),
       .flush_wb_release   (flush_wb_release),
+      .mnt_wb_claim       (mnt_wb_claim),
+      .mnt_wb_release     (mnt_wb_release),
       .svc_set_left_valid (svc_set_left_valid),
       .svc_set_left       (svc_set_left),
       .flush_walking      (flush_walking),
@@ -539,6 +543,7 @@ module yl2_tagpipe #(
       .cfg_way_mask           (cfg_way_mask),
       .t3_flush_lock          (flush_lock_t3),
       .flush_wb_claim         (flush_wb_claim),
+      .mnt_wb_claim           (mnt_wb_claim),
       .tp_alloc_valid_t3      (tp_alloc_valid_t3),
       .tp_alloc_kind_t3       (tp_alloc_kind_t3),
       .tp_alloc_line_t3       (tp_alloc_line_t3),
@@ -666,6 +671,7 @@ module yl2_tagpipe #(
       .ms_held_idx(ms_held_idx),
       .mm_wb_freed(mm_wb_freed),
       .flush_wb_release(flush_wb_release),
+      .mnt_wb_release(mnt_wb_release),
       .inq_wb_freed(inq_wb_freed),
       .t3_valid(t3_valid),
       .t3_hdr(t3_hdr),

@@ -97,6 +97,7 @@ module yl2_tagpipe_dec #(
     // held back for the flush walk
     input t3_flush_lock,
     input flush_wb_claim,
+    input mnt_wb_claim,
 
     // miss entry allocation and merge
     output reg                    tp_alloc_valid_t3,
@@ -710,7 +711,7 @@ module yl2_tagpipe_dec #(
         park(WAIT_ANY, 6'd0);
       end else if (!victim_found) begin
         park(WAIT_SET, 6'd0);
-      end else if (victim_needs_wb && (!mm_wb_avail || flush_wb_claim)) begin
+      end else if (victim_needs_wb && (!mm_wb_avail || flush_wb_claim || mnt_wb_claim)) begin
         park(WAIT_WB, 6'd0);
       end else begin
         tp_alloc_valid_t3     = 1'b1;

@@ -69,6 +69,7 @@ module yl2_tagpipe_stage #(
     input  [             5:0] ms_held_idx,
     input                     mm_wb_freed,
     input                     flush_wb_release,
+    input                     mnt_wb_release,
     output                    inq_wb_freed,
 
     // lookup in T3
@@ -309,7 +310,7 @@ module yl2_tagpipe_stage #(
   assign pick_valid_t0 = inq_valid_t0 || svc_pick_t0;
   assign pick_hdr_t0   = svc_pick_t0 ? svc_hdr_t0 : inq_hdr_t0;
 
-  assign inq_wb_freed    = mm_wb_freed || flush_wb_release;
+  assign inq_wb_freed    = mm_wb_freed || flush_wb_release || mnt_wb_release;
 
   assign tp_dir_ren_t0   = pick_valid_t0;
   assign tp_dir_raddr_t0 = pick_hdr_t0[SET_LSB+:SW];

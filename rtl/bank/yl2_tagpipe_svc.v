@@ -87,6 +87,8 @@ module yl2_tagpipe_svc #(
     output                        flush_lock_t3,
     output reg                    flush_wb_claim,
     output reg                    flush_wb_release,
+    output reg                    mnt_wb_claim,
+    output reg                    mnt_wb_release,
     output reg                    svc_set_left_valid,
     output reg [$clog2(SETS)-1:0] svc_set_left,
 
@@ -198,7 +200,9 @@ module yl2_tagpipe_svc #(
   wire            flush_first = flush_want && !(scrub_want && scrub_turn);
 
   // the walks take T0 ahead of the queue after one cycle, maintenance after fifteen
-  wire            force_due = mnt_want ? (wait_count == FORCE_AFTER[3:0]) : (wait_count != 4'd0);
+  // unless it holds the writeback claim
+  wire            force_due = (mnt_want && !mnt_wb_claim) ? (wait_count == FORCE_AFTER[3:0]) :
+      (wait_count != 4'd0);
 
   assign svc_valid_t0 = dir_init_done && (mnt_want || flush_want || scrub_want);
   assign svc_force_t0 = svc_valid_t0 && force_due;
@@ -307,7 +311,7 @@ module yl2_tagpipe_svc #(
 
       if (need_entry && !maint_free_t3) begin
         park(WAIT_ENTRY, YL2_MSHR_MAINT);
-      end else if (need_wb && !mm_wb_avail) begin
+      end else if (need_wb && (!mm_wb_avail || (walk_flush && mnt_wb_claim))) begin
         park(WAIT_WB, 6'd0);
       end else begin
         svc_acted_t3 = 1'b1;
@@ -436,9 +440,24 @@ module yl2_tagpipe_svc #(
   assign walk_outcome_t3 = outcome_flush || outcome_scrub;
   assign walk_progress_t3 = svc_applied_t3 && (set_end || way_done != 16'd0);
 
-  // the next freed writeback entry goes to a walk parked on one
+  // A park turned into a replay by an event during the lookup repeats the
+  // lookup, and so does an ECC replay. Both keep the claim, because the
+  // requests woken by a freed entry would otherwise take it first.
+  wire wb_parked = parked && (done_wait_t3 == WAIT_WB);
+  wire repeated = (done_action_t3 == ACT_REPLAY) && (!svc_applied_t3 || svc_action_t3 == ACT_PARK);
+
+  // the next freed writeback entry goes to maintenance parked on one, then to the walk
   wire claim_next = (!flush_walking || flush_leaves) ? 1'b0 :
-      (outcome_flush && svc_applied_t3) ? (parked && (done_wait_t3 == WAIT_WB)) : flush_wb_claim;
+      (outcome_flush && !repeated) ? wb_parked : flush_wb_claim;
+
+  // A maintenance lookup that decided to wait for a writeback entry claims
+  // the next one even when an entry freed during the lookup turned the park
+  // into a replay, because requests woken by that free would take it first.
+  wire mnt_wb_decided = (svc_action_t3 == ACT_PARK) && (svc_wait_t3 == WAIT_WB);
+  wire mnt_claim_next = !mnt_busy ? 1'b0 :
+      !outcome_mnt ? mnt_wb_claim :
+      (wb_parked || (repeated && mnt_wb_decided)) ? 1'b1 :
+      repeated ? mnt_wb_claim : 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,6 +495,8 @@ module yl2_tagpipe_svc #(
       wb_busy             <= {YL2_WB_ENTRIES{1'b0}};
       flush_wb_claim      <= 1'b0;
       flush_wb_release    <= 1'b0;
+      mnt_wb_claim        <= 1'b0;
+      mnt_wb_release      <= 1'b0;
       svc_set_left_valid  <= 1'b0;
       svc_set_left        <= {SW{1'b0}};
     end else begin
@@ -491,6 +512,8 @@ module yl2_tagpipe_svc #(
       // can end without the walk taking an entry, so its end wakes them too.
       flush_wb_claim     <= claim_next;
       flush_wb_release   <= flush_wb_claim && !claim_next;
+      mnt_wb_claim       <= mnt_claim_next;
+      mnt_wb_release     <= mnt_wb_claim && !mnt_claim_next;
 
       // maintenance
       if (cs_mnt_valid && bk_mnt_ready) begin
@@ -569,7 +592,7 @@ module yl2_tagpipe_svc #(
                 ms_retire_set,
                 ms_held_valid,
                 ms_held_idx,
-                mm_wb_freed
+                mm_wb_freed || mnt_wb_release
             ))
           flush_phase <= PH_READY;
 

@@ -1005,6 +1005,8 @@ module tb_lookup;
   int cov_victim_parked;
   int cov_lock_parked;
   int cov_claim_parked;
+  int cov_claim_kept;
+  bit claim_repeated;
   int last_alloc_cycle;
   bit last_alloc_victim;
   logic [41:0] last_alloc_vline;
@@ -1994,6 +1996,17 @@ module tb_lookup;
         if (u_tagpipe.flush_wb_claim && u_tagpipe.done_wait_t3 == 2'd3) cov_claim_parked++;
         if (u_tagpipe.t3_cam_victim && u_tagpipe.t3_cam_mergeable) cov_victim_parked++;
       end
+
+      // a walk park turned into a replay keeps its claim until the walk looks again
+      if (u_tagpipe.t3_valid && !u_tagpipe.t3_service && u_tagpipe.tp_wb_alloc_t3 && claim_repeated &&
+          !(u_tagpipe.tp_alloc_valid_t3 && u_tagpipe.tp_alloc_kind_t3 == 2'd3))
+        fail("a request took the writeback entry of a walk lookup repeated under its claim");
+      if (u_tagpipe.t3_valid && u_tagpipe.t3_service && u_tagpipe.t3_svc_kind == 2'd2) begin
+        claim_repeated = u_tagpipe.flush_wb_claim && u_tagpipe.svc_applied_t3 &&
+            u_tagpipe.svc_action_t3 == 2'd1 && u_tagpipe.svc_wait_t3 == 2'd3 &&
+            u_tagpipe.done_action_t3 == 2'd2;
+        if (claim_repeated) cov_claim_kept++;
+      end
       observe_gntn(t4_dataless);
       observe_t3();
       step_models();
@@ -2449,8 +2462,10 @@ module tb_lookup;
              flush_maint);
     $display("  requests held in the walk's set %0d, held for its writeback entry %0d",
              cov_lock_parked, cov_claim_parked);
+    $display("  walk lookups repeated under the claim %0d", cov_claim_kept);
     if (cov_lock_parked == 0) fail("no request was held in the set of the flush walk");
     if (cov_claim_parked == 0) fail("no request was held for the walk's writeback entry");
+    if (cov_claim_kept == 0) fail("no walk lookup was repeated under its claim");
     if (flush_drops == 0 || flush_maint == 0 || flush_wbs == 0)
       fail("flush did not drop clean, dirty and L1-held lines");
   endtask

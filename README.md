@@ -157,10 +157,6 @@ Targets and features not met:
   bound, and the liveness proof assumes a release within 128 cycles of the
   held pulse, which nothing asserts. The maintenance entry is left out of the
   liveness proof.
-- A held clean whose second lookup finds no free writeback entry waits on the
-  writeback wake event, and misses woken by the same freed entry can take it
-  first, so under a stream of dirty victims the clean and the requests of its
-  line can wait as long as the stream lasts.
 - Coverage: one of 824 cover points and bins was not hit in the last
   `make coverage`. The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
