@@ -17,7 +17,8 @@ its rows start "Re-staged pipeline review". Two livelocks found at the
 ports were mended by held entries (Held entries in the microarchitecture),
 and a sixth review covered that change. Its rows start "Held entries". A
 seventh review covered the constraints of the unit layouts, and its rows
-start "Layout constraints review". The
+start "Layout constraints review". An eighth review covered the maintenance
+writeback claim, and its rows start "Writeback claim review". The
 table lists every failing case, its severity, what was changed and what covers
 it. Every test named passes on the configurations of the test list unless it
 is marked as a known issue, which is listed with its reason among the known
@@ -538,6 +539,32 @@ issues.
      - low
      - Rows added for the replay and for the replay that finds its line lost.
      - none needed
+   * - Writeback claim review: a writeback entry freed in the T3 cycle of the
+       held clean's lookup turns its park into a replay, so no claim is set,
+       the replay waits for the 15-cycle force and woken misses take the
+       entry. Frees every 19 cycles meet every T3 of the clean.
+     - high
+     - A maintenance lookup whose decision was a park on a writeback entry
+       sets the claim also when the free turns it into a replay.
+     - ``clean_dirty_stream``, ``a_mnt_wb_claim`` in every run
+   * - Writeback claim review: under the held wakes of the planned input
+       queue change a freed entry would give its hold to a request that must
+       park under the claim, or the claimant would take an entry that a hold
+       names.
+     - medium
+     - The input queue changes of the re-staged pipeline state that a claim
+       takes the freed entry ahead of held wakes, and that the claim's end
+       gives held wakes only for entries still free.
+     - none, the change is not in the RTL
+   * - Writeback claim review: the held clean's release now also waits for a
+       writeback entry to be freed, which depends on the memory's write
+       responses, while the liveness proof's release bound of 128 cycles was
+       argued from the replay alone.
+     - low
+     - The microarchitecture and the verification document state that the
+       release bound of the proof also assumes that free. Nothing asserts it
+       (listed among the known issues).
+     - ``mshr_retire:live``
    * - Layout constraints review: a unit's output check lets its data reach
        the port 1,712 ps after the clock edge, while the neighbour's input
        check assumes 1,006 ps. Routed ``yl2_mshr_gnt`` passes its path from

@@ -101,12 +101,13 @@ checker, except where it only ties the harness's own records to the unit.
      - complete
      - 20
    * - ``mshr_retire:live``
-     - an allocated miss entry retires within 9,355 cycles under the
-       environment bounds of Progress of the miss entries below
+     - an allocated miss entry or maintenance entry retires within 9,355
+       cycles under the environment bounds of Progress of the miss entries
+       below
      - ``yl2_mshr``
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
-     - 159
+     - 121
    * - ``mshr_retire:limits``
      - the completion, credit take, array read, dataless grant, release and
        retirement arbiters each choose another entry at most 32 times while
@@ -442,7 +443,8 @@ ended.
 Progress of the miss entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``live`` task follows the chosen entry from its allocation and asserts
+The ``live`` task chooses any of the 33 entries, the maintenance entry
+included, follows it from its allocation and asserts
 that it retires within 9,355 cycles (``retires_in_time``). The entry's life
 is split into the steps of the table below. The harness counts, per step, the
 cycles in which the step is pending, and the entry is in at least one pending
@@ -567,7 +569,8 @@ the cores and the replay of a held entry's requester.
      - none
 
 The release bound is a chosen figure. The wait for the release depends on
-the requester's replay winning T0 and is not bounded by the unit (Held
+the requester's replay winning T0, and for a held clean on a writeback entry
+being freed, and is not bounded by the unit (Held
 entries in the microarchitecture document), so the live task proves
 retirement only for releases that come within 128 cycles. A held entry of an
 Atomic keeps a data credit of its requester until its release, so the
@@ -2018,6 +2021,24 @@ Progress tests
        window. Every request kind above, a WriteUncached or Atomic miss and one
        with snoops, an I/O write miss and a clean of an L1-owned line must be
        reached.
+   * - ``clean_dirty_stream``
+     - 32 sets. Reads take 20 cycles and every B of bank 0 comes 200 cycles
+       after its write. Core 0 holds a line in M, and once the 16 write slots
+       of bank 0 are busy with the dirty victims of stores from cores 1 to 7
+       to fresh lines of the bank, a clean by address of the line starts while
+       the stream goes on for up to 12,000 cycles.
+     - the clean done within 78 + S + W + 2 W cycles (three maintenance
+       lookups, the Atomic hit figure with snoops, its own write and two
+       rounds of the writeback entries through the write slots, W the longest
+       AW to B seen), one SnoopDowngrade and one write of the line with the
+       owner's data, core 0 left in S, every stream request granted
+   * - ``held_replay_load``
+     - cores 0 to 3 in a class with way 0 only send WriteUncached to two lines
+       and Atomic adds to two more lines of one set, in two rounds, while cores
+       4 to 7 in a class of ways 1 to 15 stream loads of held lines and stores
+       to fresh lines of the bank and take grants in 30% of cycles
+     - each of the 16 requests of a round granted within 16 (59 + A + R + 128)
+       cycles, the lines then found in way 0 only
 
 The interface specification states no response time under traffic. The
 bounds of the three partitioned tests are built from the idle figures so that

@@ -107,7 +107,7 @@ Continuous integration in the verification document.
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
-| worst slack of the layout at 2,353 ps, one bank at 128 sets unit by unit, slow (WC) and fast (BC) corner, RTL of commit 3a85cd9 (`yl2_repl`, `yl2_pref`, `yl2_data_lbuf` and `yl2_mshr_line` from 55ce7b4, whose RTL of those units is the same) | no negative setup or hold slack at either corner | `yl2_pref`, `yl2_data_lbuf`, `yl2_mshr_line`, `yl2_mshr_gnt` and `yl2_mshr_cam` meet both checks at both corners, with 10.7 ps of hold slack at BC at worst (`yl2_mshr_line`). `yl2_repl` and `yl2_tagpipe_svc` (laid out from commit ecc27c5) fail setup at WC by 450.3 ps and 248.7 ps on paths from an input to an output. All seven have every net routed and no DRC violation (`syn/README.rst`) | `make pnr` |
+| worst slack of the layout at 2,353 ps, one bank at 128 sets unit by unit, slow (WC) and fast (BC) corner, units laid out from commits 55ce7b4 to 8a98eca whose RTL of the unit is that of this tree (`syn/README.rst`) | no negative setup or hold slack at either corner | `yl2_pref`, `yl2_data_lbuf`, `yl2_mshr_line`, `yl2_mshr_gnt` and `yl2_mshr_cam` meet both checks at both corners, with 10.7 ps of hold slack at BC at worst (`yl2_mshr_line`). `yl2_repl`, `yl2_snoop`, `yl2_mshr_ctl` and `yl2_tagpipe_slot` fail setup at WC by 450.3, 46.5, 124.1 and 323.6 ps on paths from an input to an output and meet hold. All nine have every net routed and no DRC violation | `make pnr` |
 
 ## Known issues
 
@@ -137,14 +137,17 @@ Targets and features not met:
   -1,345 ps at the slow corner. The re-staged lookup pipeline that is to close
   it is planned in the microarchitecture document and not yet in the RTL.
 - The streaming target (above).
-- `make pnr`: `yl2_repl` and `yl2_tagpipe_svc` fail setup at the slow
-  corner on their paths from an input to an output. `yl2_snoop` stops in hold
-  repair at the flow's limit of added buffers, on its paths from registers to
-  outputs, and `yl2_mshr_ctl` does the same on its fill data, which runs from
-  an input to an output. `yl2_tagpipe_dec` was laid out under earlier
-  constraints, whose minimum input delay took the slow-corner clock tree
-  insertion delay, and is not signed off. The other units have not
-  finished (`syn/README.rst`).
+- `make pnr`: `yl2_repl`, `yl2_tagpipe_svc`, `yl2_snoop`, `yl2_mshr_ctl` and
+  `yl2_tagpipe_slot` fail setup at the slow corner, only on paths from an
+  input to an output, and meet hold at both corners. `yl2_tagpipe_svc` and
+  `yl2_tagpipe_dec` were laid out before the maintenance writeback claim and
+  `yl2_tagpipe_stage` has not finished, so these three are not signed off on
+  the RTL of this tree. The other units have not finished (`syn/README.rst`).
+- The setup checks of the unit layouts do not meet at the unit boundaries. An
+  output may reach its port 1,712 ps after the clock edge while the
+  neighbouring unit assumes 1,006 ps at its input, so a path that crosses units
+  is not timed in full by `make pnr` (Constraints in `syn/README.rst`).
+  Outputs are loaded with 2 fF, which leaves out the wire between units.
 - Of the units outside the banks only `yl2_pref` is laid out (it meets every
   check). The grant data buffers of
   the core ports hold two lines per bank, sized from their credit round trip,
@@ -153,10 +156,11 @@ Targets and features not met:
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
   and evictions (read hits of core 0 waited up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
-  A held entry waits for its requester's replay to win T0, with no stated
-  bound, and the liveness proof assumes a release within 128 cycles of the
-  held pulse, which nothing asserts. The maintenance entry is left out of the
-  liveness proof.
+  A held entry waits for its requester's replay to win T0, and a held clean
+  also for a writeback entry to be freed, with no stated bound. The liveness
+  proof assumes a release within 128 cycles of the held pulse, which nothing
+  asserts (the longest seen over the test list was 63 cycles, in
+  `random_small` at 32 sets, seed 31).
 - Coverage: one of 824 cover points and bins was not hit in the last
   `make coverage`. The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
@@ -182,6 +186,13 @@ Weaknesses found and not yet fixed:
 - `part_io_write_miss` needs WriteUncached of three cores beside the I/O
   writes to reach the livelock on the RTL before held entries. I/O line
   writes alone to four lines of a one-way class completed there.
+- `held_replay_load` did not make a held entry wait long for its requester's
+  replay (547 cycles at most against a bound of 3,376).
+- The reference model does not report a line write that a grant shows lost in
+  a word while another write covering that word is still in flight.
+- The netlist check of the miss unit testbench runs six of its nine tests, and
+  leaves out `yl2_mshr_formal_sva` as well as the checkers bound inside
+  `yl2_snoop`.
 - The inclusion check in both directions (`+incl_check`) runs on the list
   entries that carry it, not on the error injection tests, which change the
   arrays by back door.
