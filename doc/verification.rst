@@ -2146,9 +2146,12 @@ Both runs gave the same results: every step passed, with the listed known
 issues (``mshr_retire:live`` undecided at its time limit, and the full points of
 ``u_w_order`` and ``u_gntd_buf`` not hit).
 
-The last run, on commit ecc27c5 with eight cores of an otherwise idle
-machine and an empty HOME, passed in 19 min 24 s: lint 30 s, coverage 599 s
-(137 top-level entries passed and the 5 listed known issues failed), formal
-118 s, mutants 414 s with elab (238 s) beside them, 7,470 CPU-seconds. It has
-not been run pinned to two cores, and its CPU-seconds are below those of the
-two-core run above.
+The last runs were made on commit 14b8c11 from two fresh clones with an
+empty HOME at the same time, one pinned to two cores and one to the other six.
+The two-core run passed in 62 min 31 s: lint 34 s, coverage 2,220 s (148
+top-level entries passed and the 5 listed known issues failed), formal 213 s,
+mutants 1,284 s with elab (267 s) beside them, 7,367 CPU-seconds. The
+six-core run passed every step in 24 min 57 s (coverage 867 s, formal 111 s,
+mutants 487 s) except elab, which the out-of-memory killer stopped while the
+two runs shared the machine. Elab run again alone in the same clone passed in
+146 s with a peak of 9.5 GB.
