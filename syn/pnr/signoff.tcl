@@ -5,6 +5,7 @@ set block [ord::get_db_block]
 
 # cells and area
 set cells 0
+set hold_buffers 0
 set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
@@ -13,6 +14,10 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  # buffers added by hold repair, which the resizer names holdN
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   if {[$master isBlock]} {
     incr macros
   }
@@ -26,14 +31,6 @@ puts $out [format "cells %d" $cells]
 puts $out [format "macros %d" $macros]
 puts $out [format "area %.1f" $area]
 puts $out [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
-
-# buffers added by hold repair, which the resizer names holdN
-set hold_buffers 0
-foreach inst [$block getInsts] {
-  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
-    incr hold_buffers
-  }
-}
 
 # Every signal net with two or more pins must carry a wire.
 set needed 0
