@@ -8,6 +8,7 @@ module yl2_tagpipe_age (
     evict_slot,
     ready_eligible,
     queued_eligible,
+    owner,
     replay_pick,
     source_pick,
     core_pick
@@ -32,6 +33,7 @@ module yl2_tagpipe_age (
   input [SLOT_W-1:0] evict_slot;
   input [SLOTS-1:0] ready_eligible;
   input [SLOTS-1:0] queued_eligible;
+  input [SLOTS-1:0] owner;
   output reg [SLOTS-1:0] replay_pick;
   output reg [SLOTS-1:0] source_pick;
   output reg [SLOTS-1:0] core_pick;
@@ -55,12 +57,26 @@ module yl2_tagpipe_age (
     end
   end
 
-  // oldest woken request
+  // Woken requesters of held entries go first, oldest first, then the other
+  // woken requests. The order is built from flops only, so the eligible
+  // inputs see no more logic than the age compare.
+  reg [SLOTS-1:0] ahead[0:SLOTS-1];
   integer replay;
+  integer rival;
+  always @(*) begin
+    for (replay = 0; replay < SLOTS; replay = replay + 1) begin
+      for (rival = 0; rival < SLOTS; rival = rival + 1) begin
+        ahead[replay][rival] = owner[rival] ? (!owner[replay] || older[replay][rival]) :
+            (!owner[replay] && older[replay][rival]);
+      end
+    end
+  end
+
+  // oldest woken request
   always @(*) begin
     for (replay = 0; replay < SLOTS; replay = replay + 1) begin
       replay_pick[replay] = ready_eligible[replay] &&
-          ((ready_eligible & older[replay]) == {SLOTS{1'b0}});
+          ((ready_eligible & ahead[replay]) == {SLOTS{1'b0}});
     end
   end
 

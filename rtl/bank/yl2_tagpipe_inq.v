@@ -67,6 +67,7 @@ module yl2_tagpipe_inq #(
   wire        evict_open;
   wire [51:0] ready_eligible;
   wire [51:0] queued_eligible;
+  wire [51:0] owner;
   wire [51:0] replay_pick;
   wire [51:0] source_pick;
   wire [51:0] core_pick;
@@ -122,6 +123,7 @@ module yl2_tagpipe_inq #(
       .evict_open          (evict_open),
       .ready_eligible      (ready_eligible),
       .queued_eligible     (queued_eligible),
+      .owner               (owner),
       .replay_pick         (replay_pick),
       .source_pick         (source_pick),
       .core_pick           (core_pick)
@@ -138,6 +140,7 @@ module yl2_tagpipe_inq #(
       .evict_slot     (evict_slot),
       .ready_eligible (ready_eligible),
       .queued_eligible(queued_eligible),
+      .owner          (owner),
       .replay_pick    (replay_pick),
       .source_pick    (source_pick),
       .core_pick      (core_pick)

@@ -56,6 +56,7 @@ module yl2_tagpipe_slot #(
     output reg        evict_open,
     output reg [51:0] ready_eligible,
     output reg [51:0] queued_eligible,
+    output reg [51:0] owner,
     input      [51:0] replay_pick,
     input      [51:0] source_pick,
     input      [51:0] core_pick
@@ -116,7 +117,6 @@ module yl2_tagpipe_slot #(
   // slot state
   reg     [     SLOTS-1:0] arrived;
   reg     [     SLOTS-1:0] ecc_replayed;
-  reg     [     SLOTS-1:0] owner;
   reg     [     SLOTS-1:0] need_gntd;
   reg     [     SLOTS-1:0] need_gntn;
   reg     [           1:0] phase                                                    [0:SLOTS-1];
