@@ -355,7 +355,7 @@ round trip. Later reads of the line merge as usual, which keeps the order of
 arrival.
 
 Parked and merged requests are replayed in the order of their arrival at the
-bank. A request whose wake event (the retirement of its entry, of any entry or of an
+bank, except that the requesters of held entries go first (Held entries). A request whose wake event (the retirement of its entry, of any entry or of an
 entry of its set, or a freed writeback entry) happened while it was between T2
 and T3 is replayed at once, so no wake event is lost.
 
@@ -978,8 +978,11 @@ credit of the requester through the credit take of the entries before it
 becomes held, waiting for it like an entry with a grant ready
 (``ms_gntd_wait``). The clean needs no credit. The input slot that parks on
 its own allocation is marked as the entry's requester. Its replay needs no
-credit at T0 and takes none, so once woken it waits only for T0's choice,
-where replays go first in the order of their arrival.
+credit at T0 and takes none, so once woken it waits only for T0's choice.
+There the woken requesters of held entries go ahead of every other woken
+request, and among themselves in the order of their arrival
+(``yl2_tagpipe_age``). Both orders are kept in flops (the slot's mark and the
+arrival order), so the choice costs no logic after the eligible inputs.
 
 The requester's replay is recognized by its slot's mark or, for the clean, by
 the maintenance lookup meeting the maintenance entry, and the CAM must show
@@ -1019,12 +1022,30 @@ meets an uncorrectable state word and starts over as above.
 An entry becomes held within the retirement bound, counted as for its
 retirement, with the credit take of an Atomic's entry as the step of its
 grant. It retires within the bound counted from its release, whose steps are
-only the retirement itself. The wait for the release is not bounded by the
-entry. It depends on the requester's replay winning T0, and for a held clean
-that needs a writeback entry also on one being freed, which waits for the
-memory's write responses. The liveness proof takes the release as an
-environment bound, so that bound also assumes the free (Progress of the miss entries in the
-verification document). The read ID reuse figure of the interface
+only the retirement itself. The release comes within these bounds:
+
+* The requester's slot wakes in the cycle after the held pulse. In every
+  cycle in which T0 offers its lookup to the input queue and the requester is
+  not blocked by a snoop, T0 chooses either the slot or the woken requester of
+  an older held entry. A slot older than the requester is chosen that way at
+  most once, unless its lookup is repeated after a tag or state error, because
+  a served replay frees its slot and a new request takes a slot younger than
+  every occupied one. At most 35 request slots are older, so the replay is
+  chosen within 36 such cycles, plus one for every lookup of a held entry's
+  requester repeated after a tag or state error meanwhile. The replay then
+  releases the entry at T3, three cycles later, unless it is itself repeated
+  after such an error.
+* A held clean is released by the second lookup of its operation. T0 takes
+  it ahead of the queue once it has waited 15 cycles, or one cycle while it
+  holds the writeback claim, and a clean that needs a writeback entry takes
+  the first one freed after it parked.
+
+T0 offers its lookup to the input queue in every cycle in which the lookup
+pipeline can take one, except those in which a flush, scrub or maintenance
+lookup takes it after waiting, and those come at most every other cycle. The
+liveness proof assumes a release within 128 cycles of the held pulse, and the
+proofs of the release (Progress of the miss entries in the verification
+document) show the two bounds above. The read ID reuse figure of the interface
 specification holds for entries that are not held.
 
 ``yl2_mshr`` contains only the instances of its sub-units, which are sized

@@ -253,9 +253,24 @@ following waits come on top:
   waiting miss at most 32 times;
 - the fill stage takes the single grant credit of the cycle for another miss,
   which it does in at most four cycles in a row;
-- a miss of a WriteUncached or Atomic waits, once its line is in the array,
-  until the request is looked up again and performed, which has no bound
-  under traffic.
+- a miss of a WriteUncached or Atomic (an I/O line write included) waits,
+  once its line is in the array, until its request is looked up again and
+  performed, within the bound below.
+
+Such an entry reaches, within the bound above, the point at which it would
+retire, and is held there for its request's replay. The replay is chosen
+ahead of every other request of the bank except the replays of older
+requests that wait in the same way. It is chosen within 36 cycles in which
+the bank's lookup pipeline takes a lookup from its input queue or could, and
+no snoop to the requester waits for the requester's grants, counted from the
+next cycle. One such cycle is added for every replay of this kind that is
+repeated after a tag or state error in that time. The replay is performed
+three cycles after it is chosen, unless it is itself repeated after such an
+error. The entry then retires, waiting only for the retirement arbiter
+(above). The pipeline takes a lookup from its input queue in every cycle in
+which it can take a lookup, except those in which a flush, scrub or
+maintenance lookup takes it after waiting, which happens at most every other
+cycle.
 
 I/O port
 ~~~~~~~~
