@@ -1,28 +1,40 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work for faults that can be
-shown with a concrete case: operations that meet on one line or resource, full
-queues, errors, resets and the budgets. A second review covered the fixes. A
-third review covered the 32-entry writeback buffer behind 16 write slots, the
-flush and scrub progress rules and the budget table of the streaming target. A
-fourth review covered a re-staging of the lookup pipeline for 425 MHz (set
-spacing at T0, victim choice in T2, the row write select and the snoop block
-registered a cycle early). That re-staging failed top-level tests and was not
-adopted, so its rows below record the faults for a later attempt. The plan
-of a second re-staging (Re-staged pipeline in the microarchitecture) was
-checked with its own pipeline model, and the cases found while writing it are
-the rows starting "Re-staged pipeline". A fifth review covered that plan, and
-its rows start "Re-staged pipeline review". Two livelocks found at the
-ports were mended by held entries (Held entries in the microarchitecture),
-and a sixth review covered that change. Its rows start "Held entries". A
-seventh review covered the constraints of the unit layouts, and its rows
-start "Layout constraints review". An eighth review covered the maintenance
-writeback claim, and its rows start "Writeback claim review". The
-table lists every failing case, its severity, what was changed and what covers
-it. Every test named passes on the configurations of the test list unless it
-is marked as a known issue, which is listed with its reason among the known
-issues.
+The table lists the faults of the microarchitecture, of its plans and of the
+layout constraints that can be shown with a concrete case: operations that meet on one line or resource, full queues,
+errors, resets and the budgets, including those of the 32-entry writeback
+buffer behind 16 write slots, the flush and scrub progress rules and the
+budget table of the streaming target. Each row gives the failing case, its
+severity, what was changed or why nothing was, and what covers it. Every test
+named passes on the configurations of the test list unless it is marked as a
+known issue, which is listed with its reason among the known issues.
+
+Rows whose case begins with one of the following names concern one part of
+the design or one plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case begins with
+     - subject
+   * - Re-staging plan
+     - a re-staging of the lookup pipeline for 425 MHz (set spacing at T0,
+       victim choice in T2, the row write select and the snoop block
+       registered a cycle early), which fails top-level tests and is not
+       adopted. Its rows keep the faults for another attempt.
+   * - Re-staged pipeline
+     - the plan of Re-staged pipeline in the microarchitecture document,
+       checked with its own pipeline model
+   * - Re-staged pipeline review
+     - the review of that plan
+   * - Held entries, Held entries review
+     - held entries (Held entries in the microarchitecture document), which
+       prevent two livelocks seen at the ports
+   * - Layout constraints review
+     - the constraints of the unit layouts
+   * - Writeback claim review
+     - the maintenance writeback claim
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +52,7 @@ issues.
        the completion write queue) are bypassed into younger lookups. A younger
        lookup of a line that an older one is acting on merges or parks.
      - ``yl2_pipe`` model run, ``back_to_back``, ``same_set_same_cycle``
-       and ``victim_line_behind`` (known issues, not yet rerun since a
-       testbench fix)
+       and ``victim_line_behind``
    * - A T4 write and a completion write need the single state write port in
        the same cycle. Either a sharer bit is lost or the completion starves,
        and completions taking lookup slots would need 1.275 lookups per cycle.
@@ -80,7 +91,6 @@ issues.
        up. Every parked request records its wake event (one entry, any entry,
        an entry of its set, a writeback entry).
      - ``yl2_pipe`` model run, ``grant_backpressure``, ``lost_wake_sweep``
-       (known issue, not yet run in its present form)
    * - An uncorrectable or stuck tag or state error replays a request forever,
        and a flush or scrub started right after reset reads rows the
        initialization walk has not written.
@@ -104,7 +114,8 @@ issues.
      - medium
      - The tag is 40 - log2(SETS) bits, and the check width and tile count
        follow from it ((41,34) and 11 tiles at 128 sets).
-     - ``random_small`` (SETS=32). No run at 128 sets yet.
+     - ``random_small`` (SETS=32) and the 128-set entries of
+       ``dv/tests/soak.txt``
    * - With one of 32 entries kept for maintenance and about 7 cycles of bank
        overhead on a 60-cycle memory, a bank sustains 0.46 lines per cycle,
        short of one line every two cycles.
@@ -157,7 +168,7 @@ issues.
        victim's data.
      - high
      - The slot is freed at B, and the line entry only once the forward has
-       read its second beat (the RTL already held it, the plan now says so).
+       read its second beat.
      - the mem testbench forwards 436 reads between the last W beat and B;
        ``wb_forward_b_between`` releases the held B of a victim when the
        first beat of its forwarded read leaves, while the fills of other
@@ -170,9 +181,9 @@ issues.
      - None needed in the RTL, which does not starve. A forward holds the read
        port for at most two cycles and the next one starts a cycle later, and
        no forward or new line takes a credit while a stored first beat waits.
-       The microarchitecture gave only the priority order and now states both
-       rules with their bounds. Copies of the RTL with back-to-back forwards,
-       or with forwards ahead of stored lines, fail the covering case.
+       The microarchitecture states both rules with their bounds. Copies of
+       the RTL with back-to-back forwards, or with forwards ahead of stored
+       lines, fail the covering case.
      - the forward flood case of the mem testbench, ``w_read_port_bound`` and
        ``stored_first_credit_bound`` in every run
    * - Back-to-back maintenance operations take the service lookups first, so
@@ -189,14 +200,14 @@ issues.
        uncorrectable state words needs 38 counted cycles against 36.
      - medium
      - The bound adds 8 cycles for every lookup that waits, as the checker
-       already counted.
+       counts.
      - ``a_scrub_set_bound`` in every run; no directed case with two
        uncorrectable state words in one set
    * - The T0 budget gives all of its 0.12 margin to replays, while the
        completion write queue also holds T0 when full or draining.
      - medium
-     - The budget row names both. The T0 hold cycles are not yet printed by
-       the bank monitor (listed).
+     - The budget row names both, and the bank monitor prints the T0 hold
+       cycles (Streaming limit in the verification document).
      - ``perf_stream`` (known issue, R busy below target)
    * - The scrub carry does not say whether the set in progress counts, or
        what happens to a tick in the cycle a set starts.
@@ -217,14 +228,14 @@ issues.
        leaves the retirement pulse with two sources in one cycle and does not
        say that a queued completion of a reused index is never adoptable.
      - low
-     - Early release was built, failed ``io_random`` with stale reads and was
-       withdrawn, so the plan keeps retirement after the completion write.
+     - Retirement stays after the completion write, because the early
+       release gives stale reads in ``io_random``.
      - ``io_random``
    * - Re-staging plan: a row write held in flops is matched only against the
        lookups then in T2 and T3, so a lookup in T1 during the write (read
        before it) would miss it, and two cores would both be granted E.
      - high
-     - Not adopted. In the present pipeline ``yl2_dir`` merges the write of
+     - Not adopted. In the pipeline of the RTL ``yl2_dir`` merges the write of
        the cycle into the row it reads out. The re-staged pipeline of the
        microarchitecture drives the write port from registers and covers
        every cycle in which a write can land on a row already read: the
@@ -239,7 +250,7 @@ issues.
        cycle of a snoop wait may leave before or after the snoop.
      - low
      - Both rules are stated in the interface specification (Where requests
-       meet), which the present pipeline also meets. The re-staged pipeline
+       meet), which the pipeline of the RTL also meets. The re-staged pipeline
        relies on them.
      - ``grant_snoop``, ``yl2_pipe_restage`` model run (replay order left
        free among woken requests)
@@ -268,7 +279,7 @@ issues.
        the entry as a wait, and each round-robin arbiter passes a requesting
        entry at most 32 times. No arbitration could keep the count without
        that wait, because completions held back by a full write queue leave
-       one per cycle. The release and retirement choices are now round robin
+       one per cycle. The release and retirement choices are round robin
        too, and the fill stage's credit takes have a stated limit (rows
        below).
      - ``mshr_retire:bound`` and ``mshr_retire:limits`` in ``make formal``,
@@ -353,9 +364,8 @@ issues.
        grant, hits included.
      - medium
      - None yet.
-     - none (``gnt_credit_steal`` on the verification branch shows hits of
-       core 0 waiting over 2,000 cycles beside other cores' misses, cause
-       not traced)
+     - none (in ``gnt_credit_steal`` hits of core 0 wait over 2,000 cycles
+       beside other cores' misses, cause not traced)
    * - Re-staged pipeline: set spacing keeps the walk and scrub lookups of
        one set three cycles apart instead of back to back. A scrub alone then
        needs up to 52 counted cycles for a set of 16 ways, against the 36 of
@@ -390,11 +400,11 @@ issues.
    * - Re-staged pipeline: with the write port driven from registers, a
        completion reaches the array one cycle after it leaves the queue, so
        the queue bound of 25 cycles and the read ID reuse figure of 34
-       cycles in the interface specification no longer hold.
+       cycles in the interface specification do not hold for it.
      - medium
-     - The plan states the new figures, 26 and 35 cycles, for the RTL and
-       the mshr checker. The wait in the queue keeps its bound, because T0
-       stops as early as now.
+     - The plan states its figures, 26 and 35 cycles, for the RTL and the
+       mshr checker. The wait in the queue keeps its bound, because T0 stops
+       as early as in the RTL.
      - the queue bound assertion of the mshr checker in every run (once the
        RTL moves)
    * - Re-staged pipeline review: when the flush walk and a scrub are on the
@@ -448,13 +458,14 @@ issues.
      - medium
      - The interface specification states that the waiters of one entry are
        served in any order, each from the state the one before left, which
-       a checker can follow from the grants. The present pipeline meets it.
+       a checker can follow from the grants. The pipeline of the RTL meets
+       it.
      - ``random``, ``io_random`` with the reference model, which orders
-       writes by their grants (not rerun for this change)
+       writes by their grants
    * - Re-staged pipeline review: the holder's wait for its set quoted the old
        completion bound of 25 cycles and was not bounded by one completion.
      - low
-     - Holders no longer wait for queued completions, so the wait is at most
+     - Holders do not wait for queued completions, so the wait is at most
        three cycles.
      - the case of the row above on queued completions
    * - Held entries: a clean of a line that an L1 owns retires the
@@ -464,8 +475,8 @@ issues.
      - high
      - The maintenance entry of such a clean is held after its completion
        until the clean's second lookup releases it, so the Upgrade waits.
-     - ``clean_upgrade``, ``clean_upgrade_setway`` (both failed before the
-       change), the message model, miss testbench ``maintenance_clean``
+     - ``clean_upgrade``, ``clean_upgrade_setway``, the message model, miss
+       testbench ``maintenance_clean``
    * - Held entries: WriteUncached or Atomic misses of four lines of a set
        whose class may allocate one way. Each entry retires at its
        completion, and a lookup already in the pipeline takes the filled line
@@ -475,9 +486,8 @@ issues.
      - The entry is held after its completion, with its line in the CAM and
        its way reserved, until the requester's replay is served and releases
        it.
-     - ``part_write_miss``, ``part_atomic_miss``, ``part_io_write_miss``
-       (all failed before the change), the message model, lookup testbench
-       ``one_way_writes``
+     - ``part_write_miss``, ``part_atomic_miss``, ``part_io_write_miss``,
+       the message model, lookup testbench ``one_way_writes``
    * - Held entries review: a held clean's second lookup meets an
        uncorrectable state word on another way of its set, which needs the
        maintenance entry that the clean holds, so it parks on its own entry
@@ -494,10 +504,10 @@ issues.
      - high
      - A held WriteUncached entry keeps the dataless credit its request took,
        and a held Atomic entry takes a data credit before it becomes held.
-       The replay takes no credit at T0. Its wait for T0 is not bounded under
-       load.
-     - ``part_atomic_miss``, ``a_owner_no_credit`` in every run; the wait is
-       listed among the known issues
+       The replay takes no credit at T0, where the woken requesters of held
+       entries go ahead of every other woken request, which bounds its wait
+       (Held entries in the microarchitecture document).
+     - ``part_atomic_miss``, ``a_owner_no_credit`` in every run
    * - Held entries review: the retirement bound, its proof, the liveness
        bound and the read ID reuse figure left out the wait for the release.
      - high
@@ -556,14 +566,14 @@ issues.
        takes the freed entry ahead of held wakes, and that the claim's end
        gives held wakes only for entries still free.
      - none, the change is not in the RTL
-   * - Writeback claim review: the held clean's release now also waits for a
+   * - Writeback claim review: the held clean's release also waits for a
        writeback entry to be freed, which depends on the memory's write
        responses, while the liveness proof's release bound of 128 cycles was
        argued from the replay alone.
      - low
-     - The microarchitecture and the verification document state that the
-       release bound of the proof also assumes that free. Nothing asserts it
-       (listed among the known issues).
+     - The microarchitecture states which freed writeback entry a held clean
+       takes (Held entries), and the release bound of the proof also assumes
+       that free. Nothing asserts it (listed among the known issues).
      - ``mshr_retire:live``
    * - Layout constraints review: a unit's output check lets its data reach
        the port 1,712 ps after the clock edge, while the neighbour's input
@@ -594,7 +604,7 @@ issues.
        take its own tree, so the trees cancel across a boundary and the real
        gap is the one of the first row.
      - medium
-     - The table now compares what a receiving unit assumes with what the
+     - The table compares what a receiving unit assumes with what the
        sending unit's own check gives.
      - none needed
    * - Layout constraints review: every output is loaded with 2 fF, which

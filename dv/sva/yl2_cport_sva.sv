@@ -98,7 +98,7 @@ module yl2_cport_sva (
   assign lane_prefetch = cp_req_valid && cp_req_hdr[51:48] == OPC_PREFETCH;
   assign snp_transfer = core_snp_valid && core_snp_ready;
 
-  // history in explicit flops, because $past on combinational nets sampled the wrong cycle
+  // history in explicit flops, because $past on combinational nets samples the wrong cycle
   // in Verilator 5.052
   assign snp_fields = {core_snp_opcode, core_snp_line};
   assign gnt_fields = {

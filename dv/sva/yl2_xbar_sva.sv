@@ -51,7 +51,7 @@ module yl2_xbar_sva (
   endclocking
   default disable iff (!rst_n);
 
-  // $past on combinational nets sampled the wrong cycle in Verilator 5.052, so history is kept
+  // $past on combinational nets samples the wrong cycle in Verilator 5.052, so history is kept
   // in explicit flops
   logic [SRCS-1:0] req_wait_q;
   logic [2*SRCS-1:0] req_bank_q;

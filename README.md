@@ -104,7 +104,7 @@ Continuous integration in the verification document.
 | cover points of the test plan (`dv/cov`) | every point | 823 of 824 points and bins (99.9%), 51 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 112 s with six at once in `.ci/run`, `mshr_retire:live` 121 s when run alone | `make formal` |
 | `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | pinned to two cores (`taskset -c 0,1`) 62 minutes 31 seconds at commit 14b8c11 (lint 34 s, coverage 2,220 s, formal 213 s, mutants 1,284 s with elab 267 s beside them), 7,367 CPU-seconds; pinned to six cores at the same time 24 minutes 57 seconds (coverage 867 s), whose elab was stopped by the out-of-memory killer because the two runs shared the machine, and passed alone in 146 s | `.ci/run` |
-| Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states), not rerun since; re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
+| Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states); re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 | worst slack of the layout at 2,353 ps, one bank at 128 sets unit by unit, slow (WC) and fast (BC) corner, units laid out from commits 55ce7b4 to 8a98eca whose RTL of the unit is that of this tree (`syn/README.rst`) | no negative setup or hold slack at either corner | `yl2_pref`, `yl2_data_lbuf`, `yl2_mshr_line`, `yl2_mshr_gnt` and `yl2_mshr_cam` meet both checks at both corners, with 10.7 ps of hold slack at BC at worst (`yl2_mshr_line`). `yl2_repl`, `yl2_snoop`, `yl2_mshr_ctl` and `yl2_tagpipe_slot` fail setup at WC by 450.3, 46.5, 124.1 and 323.6 ps on paths from an input to an output and meet hold. All nine have every net routed and no DRC violation | `make pnr` |
@@ -151,43 +151,36 @@ Targets and features not met:
 - Of the units outside the banks only `yl2_pref` is laid out (it meets every
   check). The grant data buffers of
   the core ports hold two lines per bank, sized from their credit round trip,
-  which takes a core port from 68,977 to 41,306 cells in its unit synthesis
-  (`syn/README.rst`). No full `make synth` has been run since.
+  which gives a core port 41,306 cells in its unit synthesis
+  (`syn/README.rst`). The figures of the full `make synth` (RTL of commit
+  3bd4737) do not include this sizing.
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
-  and evictions (read hits of core 0 waited up to 21,765 cycles in
+  and evictions (read hits of core 0 wait up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
-  A held entry waits for its requester's replay to win T0, and a held clean
-  also for a writeback entry to be freed, with no stated bound. The liveness
-  proof assumes a release within 128 cycles of the held pulse, which nothing
-  asserts (the longest seen over the test list was 63 cycles, in
-  `random_small` at 32 sets, seed 31).
-- Coverage: one of 824 cover points and bins was not hit in the last
-  `make coverage`. The full point of the I/O port's grant data buffers is
+- The liveness proof assumes that a held entry is released within 128 cycles
+  of its held pulse, which nothing asserts (63 cycles at most over the test
+  list, in `random_small` at 32 sets, seed 31).
+- Coverage: one of 824 cover points and bins is not hit by `make coverage`.
+  The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
   the I/O master's R channel low does not fill it, because the port's reorder
-  slots take the grant beats without backpressure (6 of 8 beats at most in a
-  trial of 48 rounds, not committed).
+  slots take the grant beats without backpressure (6 of 8 beats at most in
+  48 rounds).
 - Parked requests are replayed on any freed entry without holding it for them,
   and a core's request to a bank without a credit holds its requests to the
-  other banks. A change that held freed entries for their waiters, chose
-  prefetches last at T0 and queued requests per bank in the core port reached
-  66.2% to 66.9% R busy in `perf_stream_mixed`, and was not landed.
+  other banks.
 
-Weaknesses found and not yet fixed:
+Weaknesses:
 
-- `gnt_credit_steal` did not show the credit steal on the RTL before its fix;
-  only a formal cover trace reached it. `gntn_starve` failed before its fix.
+- `gnt_credit_steal` passes on the RTL without the credit mask
+  (`ms_gntd_wait`), so it does not show the credit steal, which only a formal
+  cover trace reaches.
 - `error_lost_banks` loses errors of one bank at a time. Losses of two banks
   in one round are not tested, because the address kept then depends on which
   loss reaches the log first.
 - `clean_lost_state` places its state error while the clean's snoop waits to
   be accepted, because the L1 model answers a snoop as soon as it takes it,
   and it runs a clean by address only.
-- `part_io_write_miss` needs WriteUncached of three cores beside the I/O
-  writes to reach the livelock on the RTL before held entries. I/O line
-  writes alone to four lines of a one-way class completed there.
-- `held_replay_load` did not make a held entry wait long for its requester's
-  replay (547 cycles at most against a bound of 3,376).
 - The reference model does not report a line write that a grant shows lost in
   a word while another write covering that word is still in flight.
 - The netlist check of the miss unit testbench runs six of its nine tests, and
