@@ -980,7 +980,7 @@ becomes held, waiting for it like an entry with a grant ready
 its own allocation is marked as the entry's requester. Its replay needs no
 credit at T0 and takes none, so once woken it waits only for T0's choice.
 There the woken requesters of held entries go ahead of every other woken
-request, and among themselves in the order of their arrival
+request, and among themselves in the order in which their requests arrived
 (``yl2_tagpipe_age``). Both orders are kept in flops (the slot's mark and the
 arrival order), so the choice costs no logic after the eligible inputs.
 
@@ -1024,17 +1024,24 @@ retirement, with the credit take of an Atomic's entry as the step of its
 grant. It retires within the bound counted from its release, whose steps are
 only the retirement itself. The release comes within these bounds:
 
-* The requester's slot wakes in the cycle after the held pulse. In every
-  cycle in which T0 offers its lookup to the input queue and the requester is
-  not blocked by a snoop, T0 chooses either the slot or the woken requester of
-  an older held entry. A slot older than the requester is chosen that way at
-  most once, unless its lookup is repeated after a tag or state error, because
-  a served replay frees its slot and a new request takes a slot younger than
-  every occupied one. At most 35 request slots are older, so the replay is
-  chosen within 36 such cycles, plus one for every lookup of a held entry's
-  requester repeated after a tag or state error meanwhile. The replay then
-  releases the entry at T3, three cycles later, unless it is itself repeated
-  after such an error.
+* The requester's slot wakes in the cycle after the held pulse. A cycle is
+  counted when T0 offers its lookup to the input queue (``pick_enable_t0``
+  of ``yl2_tagpipe_slot``) and the requester's source is not blocked by a
+  snoop (``block_t0``). In every counted cycle T0 chooses either the slot or
+  an older woken requester of a held entry. An older slot is chosen that way
+  at most once, because a served replay frees its slot and a new request
+  takes a slot younger than every occupied one. It is chosen again only after
+  its lookup is repeated after a tag or state error, or after its replay
+  released its entry unserved and its request allocated a held entry again.
+  At most 35 request slots are older, so the replay is chosen within 36
+  counted cycles, plus one for each of those events meanwhile.
+* The chosen replay releases the entry at T3, three cycles later, unless its
+  own lookup is repeated after a tag or state error. Such a lookup is woken
+  again at once, except after an uncorrectable tag or state word in another
+  way of the set while the maintenance entry is busy or no writeback entry is
+  free. It then parks on the maintenance entry or for a writeback entry with
+  its entry still held, and waits for that entry's retirement or the next
+  freed writeback entry.
 * A held clean is released by the second lookup of its operation. T0 takes
   it ahead of the queue once it has waited 15 cycles, or one cycle while it
   holds the writeback claim, and a clean that needs a writeback entry takes
@@ -1042,11 +1049,18 @@ only the retirement itself. The release comes within these bounds:
 
 T0 offers its lookup to the input queue in every cycle in which the lookup
 pipeline can take one, except those in which a flush, scrub or maintenance
-lookup takes it after waiting, and those come at most every other cycle. The
-liveness proof assumes a release within 128 cycles of the held pulse, and the
-proofs of the release (Progress of the miss entries in the verification
-document) show the two bounds above. The read ID reuse figure of the interface
-specification holds for entries that are not held.
+lookup takes it after waiting, and those come at most every other cycle. A
+snoop blocks every source among its targets while any of them has grants in
+flight, which ends when the L1s take their grants. The proof ``release_pick``
+shows the counted bound of the first item on the input queue, and
+``release_decide`` that a replay of the requester of a held entry releases
+it unless repeated after a tag or state error, and that a held clean's
+second lookup does so unless it parks for a writeback entry
+(Progress of the miss entries in the verification document). The liveness
+proof of the miss entries takes a release within 128 cycles of the held
+pulse, which these bounds give when the cycles that are not counted are
+few enough (environment bounds in the same section). The read ID reuse
+figure of the interface specification holds for entries that are not held.
 
 ``yl2_mshr`` contains only the instances of its sub-units, which are sized
 for the layout flow. ``yl2_mshr_ctl`` holds the progress of every entry, its

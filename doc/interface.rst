@@ -258,19 +258,24 @@ following waits come on top:
   performed, within the bound below.
 
 Such an entry reaches, within the bound above, the point at which it would
-retire, and is held there for its request's replay. The replay is chosen
-ahead of every other request of the bank except the replays of older
-requests that wait in the same way. It is chosen within 36 cycles in which
-the bank's lookup pipeline takes a lookup from its input queue or could, and
-no snoop to the requester waits for the requester's grants, counted from the
-next cycle. One such cycle is added for every replay of this kind that is
-repeated after a tag or state error in that time. The replay is performed
-three cycles after it is chosen, unless it is itself repeated after such an
-error. The entry then retires, waiting only for the retirement arbiter
-(above). The pipeline takes a lookup from its input queue in every cycle in
-which it can take a lookup, except those in which a flush, scrub or
-maintenance lookup takes it after waiting, which happens at most every other
-cycle.
+retire, and is held there for its request's replay. The read ID reuse figure
+above does not include that wait. At T0 the replay is chosen ahead of every
+other request and replay of the bank, except the replays of older requests
+that wait in the same way. A cycle is counted when the bank's lookup
+pipeline can take a lookup, does not give it to a flush, scrub or
+maintenance lookup that has waited, and no snoop whose targets include the
+requester waits for grants in flight to any of its targets. The replay is
+chosen within 36 counted cycles from the cycle after the entry reached its
+hold. One counted cycle is added for every lookup of an older such replay
+that is repeated after a tag or state error in that time, and for every
+older such replay that finds its line gone and starts over. The replay is
+performed three cycles after it is chosen, unless it is itself repeated after
+a tag or state error. A repeated replay is chosen again as above, except that
+after an uncorrectable tag or state word in its set it may first wait for the
+maintenance operation in progress or for a freed writeback entry. The entry
+then retires, waiting only for the retirement arbiter (above). Flush, scrub
+and maintenance lookups that have waited take the pipeline in at most every
+other cycle, and a snoop waits for grants only until the L1s take them.
 
 I/O port
 ~~~~~~~~
