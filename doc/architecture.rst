@@ -500,13 +500,13 @@ that sends the last way, or that finds no way left, ends the set.
 Re-staged pipeline
 ~~~~~~~~~~~~~~~~~~
 
-The RTL still has the five-stage pipeline described above. It moves to the
-re-staged pipeline of this subsection, which keeps the five stages and their
-names but moves work between them so that every stage fits the 2,353 ps
-clock at the ASAP7 slow corner. T0 only chooses, and the array address is
+The RTL has the five-stage pipeline described above. This subsection gives
+the plan of a re-staged pipeline, which keeps the five stages and their names
+but moves work between them so that every stage fits the 2,353 ps clock at
+the ASAP7 slow corner. T0 only chooses, and the array address is
 driven from the T1 registers. T1 also runs the miss entry match. T2 checks
 the row, compares the tags and chooses the victim. T3 decides from
-registered inputs only, and T4 writes. The lookup in T3 no longer feeds
+registered inputs only, and T4 writes. The lookup in T3 does not feed
 the match or the victim choice of the lookup behind it, because set spacing
 at T0 keeps every pair of lookups of one set at least three stages apart.
 
@@ -570,11 +570,11 @@ T2 is the deepest stage that holds a RAM read. The victim choice ends in its
 one-hot way, and T3 selects the victim's tag and directory word with it. No
 stage holds the victim choice and a compare or decode of its result, and no
 stage holds a match followed by a priority pick and a RAM address. The
-worst path of the present pipeline ran from the T3 header through the
+worst path of the pipeline of the RTL runs from the T3 header through the
 decision, the victim choice and the entry match into the next T3 (about
-3,700 ps). That loop is broken at three places: the victim is chosen in T2,
-the match no longer depends on the merge of the cycle, and the lowest free
-miss entry is a register.
+3,700 ps in the synthesis run of commit 3bd4737). The plan breaks that loop at
+three places: the victim is chosen in T2, the match does not depend on the
+merge of the cycle, and the lowest free miss entry is a register.
 
 Set spacing
 ^^^^^^^^^^^
@@ -590,9 +590,9 @@ for a completion that enters the queue after the lookup was picked. The eligibil
 cycle are computed in the cycle before. They leave out every slot whose set
 is that of the lookup then in T1 (in T3 by the time the new pick reaches T1)
 and, for requests without a hold, of a queued completion or of the completion
-offered to the queue in that cycle. The pick made in that cycle is not yet known to them. T1 therefore
-compares its set with the lookup in T2 and turns itself into a bubble when
-they match.
+offered to the queue in that cycle. They cannot include the pick made in that
+cycle, so T1 compares its set with the lookup in T2 and turns itself into a
+bubble when they match.
 
 The consequences are these. A lookup in T1 sees the lookup of its set ahead
 of it in T4 at the nearest. That lookup's allocation and merge entered the
@@ -602,8 +602,8 @@ reserve a way of the set. Its row write is in the array or in the write port
 of the same cycle. The line compare with the lookup in T3, the reservation of
 the way of the lookup in T4, the T4 write bypass into T1 to T3, the
 cancellation of a hit by a tag written in T2 or T3, the quiet replay behind
-an older repair and the same-cycle merge term of the merge limit are all
-removed.
+an older repair and the same-cycle merge term of the merge limit are not
+needed.
 
 Row writes
 ^^^^^^^^^^
@@ -611,7 +611,7 @@ Row writes
 The write port of the tag and state arrays is driven from registers. The
 write of a cycle is chosen in the cycle before: the row write of the lookup
 then in T3, or else the head of the completion write queue. A lookup's row
-write therefore reaches the array in its T4, as now, and a completion
+write therefore reaches the array in its T4, as in the RTL, and a completion
 leaves the queue when it is chosen. ``tp_cmp_done_valid`` pulses in the
 cycle in which the write reaches the array.
 
@@ -641,20 +641,20 @@ The merge into T3 may hold a write that reaches the array a few cycles later.
 That is safe because a completion writes only the way that its entry
 reserves, and the lookup saw that entry at T1. The lookup never hits,
 chooses or ages that way, and the merged content is what the array will
-hold. The check results of every merged way are dropped, as now, so a repair
-of that way is written only when the completion lands after it. A lookup's
-own write covers only the ways it changes, so a completion that lands after
-it is kept.
+hold. The check results of every merged way are dropped, as in the RTL, so a
+repair of that way is written only when the completion lands after it. A
+lookup's own write covers only the ways it changes, so a completion that lands
+after it is kept.
 
-A completion now reaches the array in the cycle after it leaves the queue
-instead of the same cycle. T0 still stops four cycles ahead of the T4 writes,
-because the T0 hold flop is loaded from the next-state values of the queue
-count and of the urgent flag, so the wait in the queue keeps its bound and
-only that cycle is added. A completion is in the array at most 26 cycles after
-it entered the queue (25 now), an unloaded miss writes its completion five
-cycles after the last R beat (four now), and the read ID reuse figure of the
-interface specification rises from 34 to 35 cycles with the RTL, with the
-bound of the mshr checker.
+A completion reaches the array in the cycle after it leaves the queue, one
+cycle later than in the RTL. T0 stops four cycles ahead of the T4 writes, as
+in the RTL, because the T0 hold flop is loaded from the next-state values of
+the queue count and of the urgent flag, so the wait in the queue keeps its
+bound and only that cycle is added. A completion is in the array at most 26
+cycles after it entered the queue (25 in the RTL), an unloaded miss writes its
+completion five cycles after the last R beat (four in the RTL), and the read
+ID reuse figure of the interface specification becomes 35 cycles (34 in the
+RTL), with the bound of the mshr checker.
 
 T0 from registered state
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -668,7 +668,7 @@ is made safe as follows.
 
    * - input
      - registered from
-     - when the pick is no longer allowed
+     - when the pick turns out not to be allowed
    * - grant credits
      - the counter values of the next cycle, less one credit for a pick of
        the same destination in this cycle
@@ -682,39 +682,40 @@ is made safe as follows.
      - ``yl2_snoop`` registers ``sn_block_src`` from the snoop that is at
        the head in the next cycle and the grant counts after this cycle
      - nothing. A request picked in the first cycle of a snoop wait issues
-       its grant, which is counted as before, and the wait ends once the
+       its grant, which is counted as usual, and the wait ends once the
        grants in flight have left. The grant may leave before or after the
        snoop. It is for another line, because the snoop's line is held by
        its entry.
    * - wake events
      - the slot phases of the next cycle
-     - nothing. A request woken in a cycle is eligible in the next, as now.
+     - nothing. A request woken in a cycle is eligible in the next, as in the
+       RTL.
    * - T0 hold (``dt_hold``, write queue full or urgent, initialization)
      - the next-state values of the write queue count and urgent flag, and
        ``dt_hold`` of the cycle
-     - nothing. T0 stops for the write queue in the same cycle as now.
-       ``dt_hold`` takes effect a cycle later, so up to five lookups (four
-       now) reach ``yl2_data`` after a sub-bank queue has fewer than eight
-       free places, which the eight places still cover.
+     - nothing. T0 stops for the write queue in the same cycle, as in the
+       RTL. ``dt_hold`` takes effect a cycle later, so up to five lookups
+       (four in the RTL) reach ``yl2_data`` after a sub-bank queue has fewer
+       than eight free places, which the eight places cover.
 
 A bubble at T1 returns its slot to the phase it had (queued or woken), with
 its age unchanged, and takes no credit. A service lookup that becomes a bubble
 is offered again. A request that arrives on a lane is given its eligibility
 from its own header in its arrival cycle, so T0 can pick it in the next cycle
-as now.
+as in the RTL.
 
 Miss entries and wake events
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The match in T1 is combinational over the registered entries, as in T2 now,
-and its result is registered into T2 and T3. ``yl2_mshr`` gives the lowest
+The match in T1 is combinational over the registered entries, as in T2 of the
+RTL, and its result is registered into T2 and T3. ``yl2_mshr`` gives the lowest
 free miss entry and ``yl2_mem`` the lowest free writeback entry as registers,
 computed a cycle ahead, and T3 uses them with the
 registered free counts. The merge limit and the adoption test read only
 registered entry state, because two lookups of one line are never in T1 to
 T3 together.
 
-The match result is two cycles old at T3 instead of one. The adoption test
+The match result is two cycles old at T3 (one in the RTL). The adoption test
 therefore also excludes an entry whose fill beat ``yl2_mem`` offers in that
 cycle, so no fill beat passes the fill stage between the match and the
 adoption. A retirement or a freed writeback entry in the T1, T2 or T3 cycle
@@ -728,7 +729,7 @@ Signals that change
    :header-rows: 1
 
    * - signal
-     - present pipeline
+     - pipeline of the RTL
      - re-staged pipeline
    * - ``tp_cam_line_t2``, ``tp_cam_set_t2``
      - line and set in T2
@@ -742,7 +743,7 @@ Signals that change
    * - ``ms_alloc_idx``
      - lowest free entry of the cycle
      - register, the lowest free entry after the allocation and retirements
-       of the cycle before (32 still selected for maintenance)
+       of the cycle before (32 for maintenance, as in the RTL)
    * - ``mm_wb_avail``, ``mm_wb_free_idx``
      - from the valid flags of the cycle
      - registers, from the valid flags after the reservation and frees of the
@@ -786,31 +787,32 @@ Services
 Flush and scrub lookups obey the spacing too, so the lookups of one set are
 three cycles apart instead of back to back. Alone, a walk or a scrub
 therefore needs up to 52 counted cycles for a set of 16 ways (16 lookups at
-one per three cycles, and 4). With both running on different sets each still
-gets one lookup in four, and the flush bound of 68 cycles holds. When the
+one per three cycles, and 4). With both running on different sets each gets
+one lookup in four, and the flush bound of 68 cycles holds. When the
 walk and the scrub are on the same set, they share its one lookup in three
 cycles, so each gets one in six and needs up to 100 counted cycles (16 lookups
-at one per six cycles, and 4). With the RTL the interface specification must
-state these bounds, with the checkers: 52 for a scrub (36 now) and for its
-rate condition, 68 for the walk and for a scrub during a flush-all except on
-the set that the walk is on, and 100 there.
+at one per six cycles, and 4). For the re-staged pipeline the interface
+specification and the checkers must state these bounds: 52 for a scrub (36 in
+the RTL) and for its rate condition, 68 for the walk and for a scrub during a
+flush-all except on the set that the walk is on, and 100 there.
 
-A maintenance lookup that has waited 15 cycles still stops the input queue.
-It does not wait for queued completions of its set, so when its set is held
-it waits at most 3 cycles for the lookup of the set to leave T3. The
-maintenance bound of the interface specification rises from 16 to 19 cycles
-with the RTL.
+A maintenance lookup that has waited 15 cycles stops the input queue, as in
+the RTL. It does not wait for queued completions of its set, so when its set
+is held it waits at most 3 cycles for the lookup of the set to leave T3. The
+maintenance bound of the interface specification becomes 19 cycles (16 in the
+RTL).
 
 Input queue changes
 ^^^^^^^^^^^^^^^^^^^
 
-The input queue is being changed at the same time (held wakes for parks on
-miss and writeback entries, prefetches last at T0, a request queue per bank
-in the core port). The held-wake rule of that change stands as written for
-the Bank pipeline. Its wake test reads registers only (the counts, the holds
-and the slot phases), so the re-staged pipeline needs no flag of its own and
-no decode of the victim choice for it. The re-staged pipeline adds the
-following.
+A plan for the input queue is kept beside this one, and it is not in the RTL
+either. It gives held wakes for parks on miss and writeback entries, in which
+a freed entry is held for a request parked on it, chooses prefetches last at
+T0 and places a request queue per bank in the core port. Its held-wake rule
+applies to the re-staged pipeline unchanged. The wake test reads registers
+only (the counts, the holds and the slot phases), so the re-staged pipeline
+needs no flag of its own and no decode of the victim choice for it. With the
+input queue plan, the re-staged pipeline adds the following.
 
 * The comparison of the free count with the holds and waiters, which decides
   whether a request without a hold finds a resource free at T3, is computed a
@@ -819,7 +821,7 @@ following.
   only the held sets, never a queued completion, so the wait ends within three
   cycles, once the lookup of the set ahead of it has left T3. That lookup is
   already in the pipeline, so no cycle of waits can form. A bubble at T1 keeps
-  the hold, which still ends at the holder's next T3.
+  the hold, which ends at the holder's next T3.
 * The prefetch level is a fifth priority in the T0 choice over the same
   registered eligibility vectors, and "nothing else eligible" is judged on
   those vectors.
@@ -831,7 +833,7 @@ following.
   free then, and the maintenance and walk lookups compare the free count less
   the holds of requests.
 
-If that change is not adopted, the wake rule of the re-staged pipeline is
+Without the input queue plan, the wake rule of the re-staged pipeline is
 open.
 
 Ordering
@@ -842,8 +844,8 @@ T0 produces. The requests that wait in one miss entry are served in any
 order, each from the state that the one before left, because a waiter whose
 requester has no free grant buffer place is passed by a later one. A grant
 whose request is chosen in the first cycle of a snoop wait can reach the core
-before or after the snoop (Where requests meet). The present pipeline meets
-both rules.
+before or after the snoop (Where requests meet). The pipeline of the RTL
+meets both rules.
 
 Miss entries
 ------------
@@ -1778,7 +1780,7 @@ Tagpipe and mshr
    * - ``ms_retire_valid``, ``ms_retire_idx``, ``ms_retire_set``
      - ms to tp
      - 1, 6, SW
-     - an entry retired (pulse); the CAM no longer shows it from the next cycle
+     - an entry retired (pulse); the CAM drops it from the next cycle
    * - ``ms_cmp_valid``, ``tp_cmp_ready``
      - handshake
      - 1, 1
@@ -2064,15 +2066,15 @@ WriteUncached or Atomic hit with snoops is parked on its entry and replayed,
 30 + S. A WriteUncached or Atomic miss is 4 + 4 + 2 + A + R + 1 + 4 + 1 + 5,
 and then 2 or 4, so 23 + A + R and 25 + A + R.
 
-A passive monitor at the block's ports checked the counts against the RTL. It
-took every request accepted in an idle block and not followed by another one
-before its grant, in ``smoke``, ``grant_table``, ``evict_snoop``,
-``grant_snoop``, ``upgrade_lost`` and ``merged_miss`` (default configuration,
-seed 1), and subtracted the memory and snoop times. No sample exceeded its
-count. The largest fixed parts seen were 11 and 9 for hits with and without
-data, 14 for read misses, 21 for hit transactions, 27 and 28 for
-WriteUncached and Atomic hits with snoops and 21 and 22 for those misses, so
-the front and the fill path are counted with some slack. Some kinds were seen
+The counts were checked against the RTL at the block's ports in ``smoke``,
+``grant_table``, ``evict_snoop``, ``grant_snoop``, ``upgrade_lost`` and
+``merged_miss`` (default configuration, seed 1). The samples were all requests
+accepted in an idle block and not followed by another one before their grant,
+less their memory and snoop times. No sample exceeded its count. The largest
+fixed parts were 11 and 9 for hits with and without data, 14 for read misses,
+21 for hit transactions, 27 and 28 for WriteUncached and Atomic hits with
+snoops and 21 and 22 for those misses, so the front and the fill path are
+counted with some slack. Some kinds were seen
 rarely (the Upgrade hit with snoops once, the WriteUncached miss twice and the
 Atomic miss once).
 
@@ -2172,7 +2174,8 @@ passes of the stream (see below), both are given.
        cycle before replays. The remaining 0.12 must hold the replays of
        parked requests and the cycles in which the completion write queue
        holds T0 (full, or drained after its head waited four cycles), which
-       are not yet measured
+       the bank performance monitor counts (Streaming limit in the
+       verification document)
      - 1 per cycle
      - 0.79 to 0.86 per cycle
    * - tag and state array writes (one port, T4 first)
@@ -2247,9 +2250,9 @@ within 16 outstanding writes. In the measured window the dirty passes ran at
 0.25 writes per cycle with 15.6 to 15.8 slots in use and 52% to 53% R busy,
 which is the slot bound. The clean passes ran at 62% to 65% R busy with about
 23 miss entries in use, so they are not limited by the miss entries or the
-write path, and their limit is not yet found. The figures of each kind of
-pass were taken with a bring-up monitor that averages every 250 cycles of a
-``perf_stream`` run and is not kept in the repository.
+write path, and their limit is not known. The figures of each kind of pass
+are averages over 250-cycle intervals of a ``perf_stream`` run, taken with a
+monitor that is not in the repository.
 
 The bank performance monitor (``yl2_bank_perf``) prints each of these figures
 at the end of ``perf_stream``.
