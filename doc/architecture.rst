@@ -355,7 +355,8 @@ round trip. Later reads of the line merge as usual, which keeps the order of
 arrival.
 
 Parked and merged requests are replayed in the order of their arrival at the
-bank, except that the requesters of held entries go first (Held entries). A request whose wake event (the retirement of its entry, of any entry or of an
+bank, except that the requesters of held entries go first (Held entries). A
+request whose wake event (the retirement of its entry, of any entry or of an
 entry of its set, or a freed writeback entry) happened while it was between T2
 and T3 is replayed at once, so no wake event is lost.
 
@@ -529,8 +530,9 @@ address and enable 50 ps before it.
      - registers only: the eligibility vectors of the request and eviction
        slots, the age matrix, the round-robin pointers, the service
        requests and the T0 hold flop
-     - oldest replay, eviction and new request round robin, prefetch, service
-       choice, the slot header into T1. From the choice, the slot phases and
+     - oldest replay (requesters of held entries first), eviction and new
+       request round robin, prefetch, service choice, the slot header into
+       T1. From the choice, the slot phases and
        the eligibility vectors of the next cycle.
      - 1,000 ps to the T1 registers, 1,400 ps to the eligibility vectors
    * - T1
@@ -585,6 +587,10 @@ in the write queue, because the lookup would find the entry and park on it,
 while the entry retires within the queue bound anyway. Service lookups and
 requests that hold a resource skip only the held sets, because completions of
 one set can follow each other for as long as its misses keep filling. The
+requester of a held entry counts as such a request. Its release bound
+(Held entries) is stated for the pipeline of the RTL, and in this plan each
+pick of a requester whose set is held costs up to three more counted cycles,
+and each bubble at T1 one. The
 merges below cover a completion that lands during their lookup, as they do
 for a completion that enters the queue after the lookup was picked. The eligibility vectors of a
 cycle are computed in the cycle before. They leave out every slot whose set
