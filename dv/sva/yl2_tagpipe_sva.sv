@@ -108,7 +108,29 @@ module yl2_tagpipe_sva #(
     input                            scrub_parked,
     input [        $clog2(SETS)-1:0] scrub_walk_set,
     input                            walk_outcome_t3,
-    input                            walk_progress_t3
+    input                            walk_progress_t3,
+    input                            inq_enable_t0,
+    input [                     1:0] svc_action_t3,
+    input [                     1:0] svc_wait_t3,
+    input [                     5:0] svc_entry_t3,
+    input [                     8:0] block_t0,
+    input [                     5:0] pick_slot_t0,
+    input [                    51:0] ready_eligible,
+    input [                    51:0] slot_owner,
+    input [                     5:0] req_slot,
+    input                            evict_start,
+    input [                     5:0] evict_slot,
+    input                            ms_held_valid,
+    input [                     5:0] ms_held_idx,
+    input [                     5:0] ms_alloc_idx,
+    input [                     5:0] t3_slot,
+    input                            hit_t3,
+    input [                    15:0] hit_onehot_t3,
+    input [               16*15-1:0] row_state_t3,
+    input [                    15:0] tag_err_single_t3,
+    input [                    15:0] tag_err_double_t3,
+    input [                    15:0] state_err_single_t3,
+    input [                    15:0] state_err_double_t3
 );
 
   localparam SW = $clog2(SETS);
@@ -477,6 +499,163 @@ module yl2_tagpipe_sva #(
   a_scrub_set_bound :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_walking |-> scrub_budget >= 0);
 
+  // arrival order of the input slots, an eviction after a request of the same cycle
+  longint arrival_cycle;
+  longint arrival[52];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_cycle <= 0;
+      for (int slot = 0; slot < 52; slot++) arrival[slot] <= 0;
+    end else begin
+      arrival_cycle <= arrival_cycle + 1;
+      if (req_start && req_slot < 6'd52) arrival[req_slot] <= 2 * arrival_cycle;
+      if (evict_start && evict_slot < 6'd52) arrival[evict_slot] <= 2 * arrival_cycle + 1;
+    end
+  end
+
+  // woken requesters of held entries go first at T0, oldest first
+  logic owner_ready;
+  logic owner_older_ready;
+
+  always_comb begin
+    owner_ready = (ready_eligible & slot_owner) != 52'd0;
+    owner_older_ready = 1'b0;
+    for (int slot = 0; slot < 52; slot++) begin
+      if (ready_eligible[slot] && slot_owner[slot] && pick_slot_t0 < 6'd52 &&
+          arrival[slot] < arrival[pick_slot_t0]) begin
+        owner_older_ready = 1'b1;
+      end
+    end
+  end
+
+  a_owner_first :
+  assert property (@(posedge clk) disable iff (!rst_n) inq_valid_t0 && owner_ready |-> pick_owner_t0);
+  a_owner_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inq_valid_t0 && pick_owner_t0 |-> !owner_older_ready);
+
+  // The release decision is proved on the assumption that a held line has no L1 holder when
+  // its requester replays. A state word that reads as uncorrectable says nothing, so it is left out.
+  logic [14:0] hit_dir_t3;
+
+  always_comb begin
+    hit_dir_t3 = 15'd0;
+    for (int w = 0; w < 16; w++) if (hit_onehot_t3[w]) hit_dir_t3 |= row_state_t3[w*15+:15];
+  end
+
+  a_held_no_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t3_valid && t3_owner && !t3_service && t3_cam_hit && t3_cam_held && hit_t3 &&
+      (hit_onehot_t3 & state_err_double_t3) == 16'd0 |->
+      hit_dir_t3[10:3] == 8'd0 && !hit_dir_t3[14]);
+
+  // the clean's second lookup on the held maintenance entry is decided, and parks only on it or
+  // for a writeback entry, which the release decision proof assumes
+  wire held_clean_t3 = t3_valid && t3_service && t3_svc_real_line && t3_cam_hit && t3_cam_held &&
+      t3_cam_idx == 6'd32;
+
+  a_clean_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_clean_t3 |-> svc_action_t3 == 2'd0 || svc_action_t3 == ACT_PARK);
+  a_clean_park_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_clean_t3 && svc_action_t3 == ACT_PARK |-> svc_wait_t3 == 2'd0 || svc_wait_t3 == 2'd3);
+  a_clean_park_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_clean_t3 && svc_action_t3 == ACT_PARK && svc_wait_t3 == 2'd0 |-> svc_entry_t3 == 6'd32);
+
+  // A requester's lookup repeated after a tag or state error lets every younger requester wait
+  // one cycle more, so it extends the release bound of every held entry.
+  localparam int HELD_PICK_BOUND = 36;
+  wire [15:0] err_ways_t3 = tag_err_single_t3 | tag_err_double_t3 | state_err_single_t3 |
+      state_err_double_t3;
+  wire owner_repeat_t3 = t3_valid && t3_owner && !t3_service && !tp_release_valid_t3 &&
+      err_ways_t3 != 16'd0;
+
+  // Release bound per miss entry, counted from the cycle after the held pulse in the cycles in
+  // which T0 offers its lookup to the queue and the requester's source is not blocked. The
+  // cycles between a pick of the requester and its T3 are left out, because the slot cannot be
+  // chosen again before its outcome.
+  genvar entry;
+  generate
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_held
+      logic       hold_q;
+      logic       waiting_q;
+      logic [5:0] slot_q;
+      logic [3:0] source_q;
+      logic [2:0] flight_q;
+      int         counted_q;
+      int         repeats_q;
+
+      wire allocated = tp_alloc_valid_t3 && tp_alloc_hold_t3 && tp_alloc_kind_t3 != KIND_MAINT &&
+          ms_alloc_idx == entry;
+      wire held = ms_held_valid && ms_held_idx == entry;
+      wire released = tp_release_valid_t3 && tp_release_idx_t3 == entry;
+      wire picked = waiting_q && inq_valid_t0 && pick_slot_t0 == slot_q;
+      // After an uncorrectable tag or state word in its set the repeated requester may park on the
+      // maintenance entry or for a writeback entry, and those cycles are not counted.
+      logic       parked_q;
+      wire counted = waiting_q && flight_q == 3'd0 && !parked_q && inq_enable_t0 &&
+          !block_t0[source_q];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q    <= 1'b0;
+          waiting_q <= 1'b0;
+          slot_q    <= '0;
+          source_q  <= '0;
+          flight_q  <= '0;
+          parked_q  <= 1'b0;
+          counted_q <= 0;
+          repeats_q <= 0;
+        end else begin
+          if (waiting_q && flight_q[2] && !released && done_action_t3 == ACT_PARK) begin
+            parked_q <= 1'b1;
+          end else if (ready_eligible[slot_q]) begin
+            parked_q <= 1'b0;
+          end
+          if (allocated) begin
+            hold_q   <= 1'b1;
+            slot_q   <= t3_slot;
+            source_q <= tp_alloc_src_t3;
+          end
+          if (held) begin
+            waiting_q <= 1'b1;
+            flight_q  <= '0;
+            counted_q <= 0;
+            repeats_q <= 0;
+          end else if (waiting_q) begin
+            flight_q  <= {flight_q[1:0], picked};
+            counted_q <= counted_q + int'(counted);
+            repeats_q <= repeats_q + int'(owner_repeat_t3);
+          end
+          if (released) begin
+            hold_q    <= 1'b0;
+            waiting_q <= 1'b0;
+            flight_q  <= '0;
+          end
+        end
+      end
+
+      a_held_after_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) held |-> hold_q && !waiting_q);
+      a_held_pick_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          counted && !picked |-> counted_q + 1 < HELD_PICK_BOUND + repeats_q);
+      a_held_release_t3 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting_q && flight_q[2] |-> t3_valid && t3_owner && !t3_service && t3_slot == slot_q &&
+          (released || (!tp_release_valid_t3 && err_ways_t3 != 16'd0)));
+      a_held_park_uncorrectable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting_q && flight_q[2] && !released && done_action_t3 == ACT_PARK |->
+          (tag_err_double_t3 | state_err_double_t3) != 16'd0);
+      a_held_release_picked :
+      assert property (@(posedge clk) disable iff (!rst_n) released |-> waiting_q && flight_q[2]);
+    end
+  endgenerate
+
 endmodule
 
 // the registers and queue of the lookup stages sit in u_stage
@@ -504,5 +683,10 @@ bind yl2_tagpipe yl2_tagpipe_sva #(
     .tag_err_double_t2(u_stage.tag_err_double_t2),
     .t3_cam_idx       (u_stage.t3_cam_idx),
     .t3_owner         (u_stage.t3_owner),
-    .pick_owner_t0    (u_inq.pick_owner_t0)
+    .pick_owner_t0    (u_inq.pick_owner_t0),
+    .ready_eligible   (u_inq.ready_eligible),
+    .slot_owner       (u_inq.u_slot.owner),
+    .req_slot         (u_inq.req_slot),
+    .evict_start      (u_inq.evict_start),
+    .evict_slot       (u_inq.evict_slot)
 );

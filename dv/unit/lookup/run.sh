@@ -11,7 +11,7 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   mkdir -p "$build/cov"
 fi
 
-tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot flush_idle scrub_rate victim_merge backdoor_move hold_absent one_way_writes"
+tests="mix same_line hit_drain credit_block wb_park tag_error rrpv_hazard few_entries flush_hot flush_idle scrub_rate victim_merge backdoor_move hold_absent one_way_writes held_first held_lost_state"
 seeds="1 2 3"
 # further seeds of single cases, each of which reaches a lost wake that the first three miss
 extra="mix:34 mix:44 same_line:13"

@@ -715,6 +715,8 @@ module tb_lookup;
   // writeback entries
   bit wb_busy[16];
   bit wb_kick;
+  // a freed writeback entry reported in every cycle wakes the requests parked for one again and again
+  bit wb_wake_all;
   bit wb_array[16];
   bit wb_got_array[16];
   bit wb_released[16];
@@ -1661,6 +1663,17 @@ module tb_lookup;
       i = int'(ms_held_idx);
       e_phase[i] = PH_HELD;
       holds_seen++;
+      if (owner_watch && e_line[i] == owner_line) owner_held_cycle = cycle;
+      if (lost_armed && e_line[i] == lost_line) begin
+        logic [16*STATE_CODE_W-1:0] srow;
+        int w2;
+        w2 = find_way(lost_other);
+        srow = u_dir.u_state_ram.mem[e_set[i]];
+        srow[w2*STATE_CODE_W+1] = ~srow[w2*STATE_CODE_W+1];
+        srow[w2*STATE_CODE_W+2] = ~srow[w2*STATE_CODE_W+2];
+        u_dir.u_state_ram.mem[e_set[i]] = srow;
+        lost_armed = 1'b0;
+      end
       // The completion write reached the array at the previous edge, so the error is injected
       // now, before the replay woken by the pulse reads the row.
       if (absent_armed && e_line[i] == absent_line) begin
@@ -1815,7 +1828,7 @@ module tb_lookup;
     end
 
     // writeback entries
-    mm_wb_freed <= wb_kick;
+    mm_wb_freed <= wb_kick || wb_wake_all;
     mm_wb_freed_idx <= 4'd15;
     wb_kick = 1'b0;
     for (int k = 0; k < 16; k++) begin
@@ -1937,6 +1950,31 @@ module tb_lookup;
   int err_events;
   logic [3:0] err_last_kind;
 
+  // first request lookup chosen at T0 after the held pulse of the watched line
+  bit lost_armed;
+  logic [41:0] lost_line;
+  logic [41:0] lost_other;
+  bit owner_watch;
+  logic [41:0] owner_line;
+  int owner_src;
+  int owner_held_cycle;
+  int owner_pick_cycle;
+  int owner_rivals;
+  int owner_rivals_min;
+  int owner_first_seen;
+
+  task automatic watch_owner_pick();
+    logic [61:0] hdr;
+    if (!owner_watch || owner_held_cycle < 0 || owner_pick_cycle >= 0 || !u_tagpipe.inq_valid_t0)
+      return;
+    hdr = u_tagpipe.inq_hdr_t0;
+    owner_pick_cycle = cycle;
+    owner_rivals = $countones(u_tagpipe.u_inq.ready_eligible) - 1;
+    if (int'(hdr[61:58]) != owner_src || hdr[47:6] != owner_line)
+      fail($sformatf("first lookup chosen after the held pulse of line %h is src %0d line %h, not its requester src %0d",
+                     owner_line, hdr[61:58], hdr[47:6], owner_src));
+  endtask
+
   // main clocked model
   always @(posedge clk) begin
     if (rst_n) begin
@@ -2009,6 +2047,7 @@ module tb_lookup;
       end
       observe_gntn(t4_dataless);
       observe_t3();
+      watch_owner_pick();
       step_models();
       drive_lanes();
       line_t3 = tp_cam_line_t2;
@@ -2184,6 +2223,9 @@ module tb_lookup;
     // each round fills each of its four lines into the one way at least once
     if (test == "one_way_writes" && holds_seen < 24)
       fail($sformatf("%0d entries held in six rounds of four lines", holds_seen));
+    if (test == "held_first" && owner_first_seen != HELD_FIRST_TRIALS)
+      fail($sformatf("requester chosen first and released in %0d of %0d trials", owner_first_seen,
+                     HELD_FIRST_TRIALS));
     if (test == "hold_absent" && absent_releases == 0)
       fail("no replay found its line absent");
     if (cov_compared == 0) fail("no valid way to compare in the arrays");
@@ -2326,6 +2368,102 @@ module tb_lookup;
         fail($sformatf("replay of line %h did not find it absent", line));
       absent_armed = 1'b0;
     end
+  endtask
+
+  // Misses of the eight cores to a set of dirty lines wait for a writeback entry and are woken in
+  // every cycle, so older requests are ready at T0 in every cycle. A younger WriteUncached or
+  // Atomic miss of another set is held meanwhile. Its requester's replay must be the first lookup
+  // chosen after the held pulse and release the entry at its T3.
+  localparam HELD_FIRST_TRIALS = 4;
+
+  // a held requester's replay meets a lost state word in another way with no writeback entry free
+  task automatic run_held_lost_state();
+    lost_other = line_of(12, 1300);
+    warm_line(lost_other);
+    drain(3000);
+    wb_capacity = 0;
+    err_injected = 1'b1;
+    lost_line = line_of(12, 1301);
+    lost_armed = 1'b1;
+    send_request(8, YL2_OPC_WRITE_UNCACHED, lost_line);
+    wait_cycles(300);
+    @(negedge clk);
+    wb_capacity = 16;
+    wb_kick = 1'b1;
+    drain(3000);
+  endtask
+
+  task automatic run_held_first();
+    for (int k = 0; k < 16; k++) send_request(8, YL2_OPC_WRITE_UNCACHED, line_of(9, 400 + k));
+    drain(8000);
+    owner_rivals_min = 52;
+    for (int trial = 0; trial < HELD_FIRST_TRIALS; trial++) begin
+      int allocs_mark;
+      int start;
+      int idx;
+      logic [3:0] opc;
+
+      // older requests parked for a writeback entry
+      wb_capacity = 0;
+      allocs_mark = allocs;
+      for (int core = 0; core < 8; core++)
+        send_request(core, YL2_OPC_READ_SHARED, line_of(9, 600 + trial * 8 + core));
+      wait_cycles(100);
+      if (allocs != allocs_mark)
+        fail("miss with a dirty victim allocated while no writeback entry was free");
+
+      // younger miss held for its requester
+      owner_src = (trial % 2 == 0) ? 8 : trial;
+      owner_line = line_of(20 + trial, 900 + trial);
+      opc = (trial < 2) ? YL2_OPC_WRITE_UNCACHED : YL2_OPC_ATOMIC;
+      fill_min = 60;
+      fill_max = 60;
+      owner_held_cycle = -1;
+      owner_pick_cycle = -1;
+      owner_watch = 1'b1;
+      send_request(owner_src, opc, owner_line);
+      idx = -1;
+      start = cycle;
+      while (idx < 0 && cycle - start < 300) begin
+        wait_cycles(1);
+        for (int i = 0; i < 32; i++) if (e_valid[i] && e_hold[i] && e_line[i] == owner_line) idx = i;
+      end
+
+      if (idx < 0) begin
+        fail($sformatf("miss of line %h not allocated with a hold", owner_line));
+      end else begin
+        wb_wake_all = 1'b1;
+        start = cycle;
+        while (!e_released[idx] && cycle - start < 600) wait_cycles(1);
+        if (owner_held_cycle < 0)
+          fail($sformatf("entry %0d of line %h never held", idx, owner_line));
+        else if (!e_released[idx])
+          fail($sformatf("entry %0d of line %h held at cycle %0d not released in 600 cycles",
+                         idx, owner_line, owner_held_cycle));
+        else if (owner_pick_cycle < 0 || e_release_cycle[idx] != owner_pick_cycle + 3)
+          fail($sformatf("entry %0d released at cycle %0d, its requester chosen at cycle %0d",
+                         idx, e_release_cycle[idx], owner_pick_cycle));
+        else if (owner_rivals < 2)
+          fail($sformatf("%0d other woken requests ready when the requester was chosen",
+                         owner_rivals));
+        else begin
+          owner_first_seen++;
+          if (owner_rivals < owner_rivals_min) owner_rivals_min = owner_rivals;
+        end
+      end
+
+      // the parked requests allocate once writeback entries are back
+      wb_wake_all = 1'b0;
+      owner_watch = 1'b0;
+      fill_min = 4;
+      fill_max = 40;
+      @(negedge clk);
+      wb_capacity = 16;
+      wb_kick = 1'b1;
+      drain(5000);
+    end
+    $display("  requesters chosen first %0d of %0d, at least %0d other woken requests ready",
+             owner_first_seen, HELD_FIRST_TRIALS, owner_rivals_min);
   endtask
 
   // a correctable tag error is corrected in the row, an uncorrectable one takes the way out of use
@@ -2658,6 +2796,8 @@ module tb_lookup;
     count_take = 1'b0;
     count_dest = '0;
     wb_kick = 1'b0;
+    wb_wake_all = 1'b0;
+    owner_watch = 1'b0;
     for (int s = 0; s < 9; s++) req_credits[s] = YL2_REQ_SLOTS;
     for (int c = 0; c < 8; c++) evict_credits[c] = YL2_EVICT_SLOTS;
     for (int s = 0; s < SETS; s++) begin
@@ -2793,6 +2933,8 @@ module tb_lookup;
       "backdoor_move": run_backdoor_move();
       "hold_absent": run_hold_absent();
       "one_way_writes": run_one_way_writes();
+      "held_first": run_held_first();
+      "held_lost_state": run_held_lost_state();
       default: begin
         generate_on = 1'b1;
         wait_cycles(test == "mix" ? 12000 : 8000);
