@@ -79,6 +79,7 @@ module tb_lookup;
   logic [3:0] tp_err_kind, tp_err_way;
   logic [47:0] tp_err_addr;
   logic [ 7:0] tp_err_syndrome;
+  logic [14:0] tp_event;
 
   // arrays
   logic tp_dir_ren_t0, tp_dir_wen, dir_init_done;
@@ -142,7 +143,7 @@ module tb_lookup;
 
   // flush and scrub
   logic flush_start, flush_done, scrub_tick;
-  logic tp_wb_alloc_t3, tp_wb_array_t3, tp_wb_wait_t3;
+  logic tp_wb_alloc_t3, tp_wb_array_t3, tp_wb_wait_t3, tp_wb_poison_t3;
   logic [41:0] tp_wb_line_t3;
 
   yl2_dir #(
@@ -198,7 +199,7 @@ module tb_lookup;
       .tp_err_addr            (tp_err_addr),
       .tp_err_way             (tp_err_way),
       .tp_err_syndrome        (tp_err_syndrome),
-      .tp_event               (),
+      .tp_event               (tp_event),
       .cs_mnt_valid           (1'b0),
       .bk_mnt_ready           (),
       .cs_mnt_op              (3'd0),
@@ -308,7 +309,7 @@ module tb_lookup;
       .tp_wb_line_t3          (tp_wb_line_t3),
       .tp_wb_array_t3         (tp_wb_array_t3),
       .tp_wb_wait_t3          (tp_wb_wait_t3),
-      .tp_wb_poison_t3        (),
+      .tp_wb_poison_t3        (tp_wb_poison_t3),
       .mm_wb_freed            (mm_wb_freed),
       .mm_wb_freed_idx        (mm_wb_freed_idx)
   );
@@ -1192,6 +1193,8 @@ module tb_lookup;
       fail($sformatf("unexpected data request op %0d with the grant of line %h", tp_dreq_op_t4, line
            ));
     end
+    if (lost_case && x.write && line == lost_line && tp_dreq_valid_t4 && tp_dreq_op_t4 == 3'd2)
+      lost_writes++;
     if (w >= 0) begin
       ref_dir[s][w]  = {x.newdir[14:2], 2'b00};
       ref_rrpv[s][w] = x.newrrpv;
@@ -1262,9 +1265,9 @@ module tb_lookup;
       else if (w < 0) fail($sformatf("flush writeback of line %h, which is absent", line));
       else if (!ref_dir[s][w][2] || ref_dir[s][w][10:3] != 0 || ref_dir[s][w][14])
         fail($sformatf("flush writeback without snoops of line %h state %h", line, ref_dir[s][w]));
-      else if (!tp_wb_array_t3 || tp_wb_wait_t3)
-        fail($sformatf("flush writeback of line %h array %0d wait %0d", line, tp_wb_array_t3,
-                       tp_wb_wait_t3));
+      else if (!tp_wb_array_t3 || tp_wb_wait_t3 || tp_wb_poison_t3)
+        fail($sformatf("flush writeback of line %h array %0d wait %0d poison %0d", line,
+                       tp_wb_array_t3, tp_wb_wait_t3, tp_wb_poison_t3));
       if (!mm_wb_avail) fail("writeback entry reserved while none is free");
       if (w >= 0) begin
         flush_wb_line[line] = 1'b1;
@@ -1285,43 +1288,68 @@ module tb_lookup;
     if (!tp_alloc_valid_t3) return;
     t3_events++;
 
-    // flush of a line held by L1s, through the maintenance entry
+    // maintenance entry for a flush of a line held by L1s or for a lost state word
     if (tp_alloc_kind_t3 == 2'd3) begin
       logic [7:0] holders;
+      bit lost;
       line = tp_alloc_line_t3;
       s = set_of(line);
       w = find_way(line);
-      if (!flush_on) begin
+      lost = lost_live && line == lost_other;
+      if (!flush_on && !lost) begin
         fail($sformatf("maintenance entry allocated for line %h without a flush", line));
         return;
       end
       if (w < 0 || int'(tp_alloc_way_t3) != w) begin
-        fail($sformatf("flush entry for line %h way %0d, line in way %0d", line, tp_alloc_way_t3, w));
+        fail($sformatf("maintenance entry for line %h way %0d, line in way %0d", line,
+                       tp_alloc_way_t3, w));
         return;
       end
       if (e_valid[MAINT]) fail("second maintenance entry allocated");
-      if (tp_alloc_hold_t3) fail("flush entry allocated with a hold");
-      holders = ref_dir[s][w][10:3] | (ref_dir[s][w][14] ? 8'(1 << ref_dir[s][w][13:11]) : 8'h00);
-      if (holders == 0) fail($sformatf("flush entry for line %h that no L1 holds", line));
+      if (tp_alloc_hold_t3) fail($sformatf("maintenance entry for line %h allocated with a hold", line));
+
+      // The directory word of a lost state word cannot be trusted, so every core is snooped and
+      // the array copy is written back poisoned once the snoops are answered.
+      if (lost) begin
+        holders = 8'hff;
+        for (int k = 0; k < ENTRIES; k++)
+          if (e_valid[k] && reserves_way(k) && e_set[k] == s && e_way[k] == w)
+            fail($sformatf("lost state word of set %0d way %0d taken while entry %0d reserves it",
+                           s, w, k));
+        if (tp_alloc_gnt_t3 || tp_alloc_gnt_state_t3 != YL2_STATE_I)
+          fail($sformatf("lost line %h maintenance entry grant %0d state %0d", line,
+                         tp_alloc_gnt_t3, tp_alloc_gnt_state_t3));
+        if (!tp_alloc_wb_t3 || !tp_wb_alloc_t3 || !tp_wb_wait_t3 || !tp_wb_array_t3 ||
+            !tp_wb_poison_t3 || tp_wb_line_t3 != line)
+          fail($sformatf("lost line %h writeback %0d/%0d wait %0d array %0d poison %0d", line,
+                         tp_alloc_wb_t3, tp_wb_alloc_t3, tp_wb_wait_t3, tp_wb_array_t3,
+                         tp_wb_poison_t3));
+      end else begin
+        holders = ref_dir[s][w][10:3] | (ref_dir[s][w][14] ? 8'(1 << ref_dir[s][w][13:11]) : 8'h00);
+        if (holders == 0) fail($sformatf("flush entry for line %h that no L1 holds", line));
+        if (!tp_alloc_wb_t3 || !tp_wb_alloc_t3 || !tp_wb_wait_t3 ||
+            tp_wb_array_t3 != ref_dir[s][w][2] || tp_wb_line_t3 != line || tp_wb_poison_t3)
+          fail($sformatf("flush of line %h writeback %0d/%0d wait %0d array %0d poison %0d", line,
+                         tp_alloc_wb_t3, tp_wb_alloc_t3, tp_wb_wait_t3, tp_wb_array_t3,
+                         tp_wb_poison_t3));
+      end
       if (tp_alloc_snp_targets_t3 != holders || tp_alloc_snp_opcode_t3 != YL2_SNP_INVALIDATE)
-        fail($sformatf("flush of line %h snoops %h op %0d, holders %h", line,
+        fail($sformatf("maintenance entry of line %h snoops %h op %0d, expected %h", line,
                        tp_alloc_snp_targets_t3, tp_alloc_snp_opcode_t3, holders));
-      if (!tp_alloc_wb_t3 || !tp_wb_alloc_t3 || !tp_wb_wait_t3 ||
-          tp_wb_array_t3 != ref_dir[s][w][2] || tp_wb_line_t3 != line)
-        fail($sformatf("flush of line %h writeback %0d/%0d wait %0d array %0d", line,
-                       tp_alloc_wb_t3, tp_wb_alloc_t3, tp_wb_wait_t3, tp_wb_array_t3));
       if (!mm_wb_avail) fail("writeback entry reserved while none is free");
+
       wb_busy[mm_wb_free_idx] = 1'b1;
       wb_array[mm_wb_free_idx] = tp_wb_array_t3;
       wb_got_array[mm_wb_free_idx] = 1'b0;
       wb_released[mm_wb_free_idx] = 1'b0;
       wb_timer[mm_wb_free_idx] = 3 + rnd(20);
-      if (ref_dir[s][w][2]) begin
+      if (lost || ref_dir[s][w][2]) begin
         pend_wbread = 1'b1;
         pend_wb_set = s;
         pend_wb_way = w;
         pend_wb_idx = int'(mm_wb_free_idx);
       end
+
       e_valid[MAINT] = 1'b1;
       e_kind[MAINT] = 3;
       e_line[MAINT] = line;
@@ -1332,7 +1360,7 @@ module tb_lookup;
       e_gnt[MAINT] = 1'b0;
       e_gdata[MAINT] = 1'b0;
       e_credit[MAINT] = 1'b0;
-      e_dir[MAINT] = ref_dir[s][w];
+      e_dir[MAINT] = lost ? 15'd0 : ref_dir[s][w];
       e_targets[MAINT] = holders;
       e_snp_opc[MAINT] = YL2_SNP_INVALIDATE;
       e_victim[MAINT] = 1'b0;
@@ -1347,7 +1375,15 @@ module tb_lookup;
       e_hold[MAINT] = 1'b0;
       e_released[MAINT] = 1'b0;
       entries_used++;
-      flush_maint++;
+
+      // the way leaves service at this lookup, unless it is the last one of the set
+      if (lost) begin
+        if ((~ref_oos[s] & ~(16'd1 << w)) != 16'd0) ref_oos[s][w] = 1'b1;
+        lost_live = 1'b0;
+        lost_taken++;
+      end else begin
+        flush_maint++;
+      end
       return;
     end
 
@@ -1490,6 +1526,7 @@ module tb_lookup;
             fail($sformatf(
                  "writeback index %0d, free one is %0d", tp_alloc_wb_idx_t3, mm_wb_free_idx));
           if (tp_wb_line_t3 != ref_line[s][w]) fail("writeback line is not the victim");
+          if (tp_wb_poison_t3) fail($sformatf("victim writeback of line %h poisoned", ref_line[s][w]));
           if (tp_wb_array_t3 != dirty)
             fail($sformatf("writeback array copy %0d, dirty %0d", tp_wb_array_t3, dirty));
           if (ownerv && !tp_wb_wait_t3) fail("owned victim writeback does not wait for a release");
@@ -1594,7 +1631,7 @@ module tb_lookup;
         e_cmp_valid[i] = 1'b1;
       end
       3: begin
-        // a flush of a line held by L1s drops the line once the snoops are answered
+        // the maintenance entry drops the line once the snoops are answered
         e_newdir[i] = dir_word(1'b0, 8'h00, 1'b0, 0, 0);
         e_cmp_tag[i] = 1'b1;
         e_cmp_valid[i] = 1'b0;
@@ -1664,18 +1701,28 @@ module tb_lookup;
       e_phase[i] = PH_HELD;
       holds_seen++;
       if (owner_watch && e_line[i] == owner_line) owner_held_cycle = cycle;
+      // The completion write reached the array at the previous edge, so the error is injected
+      // now, before the replay woken by the pulse reads the row.
       if (lost_armed && e_line[i] == lost_line) begin
         logic [16*STATE_CODE_W-1:0] srow;
         int w2;
         w2 = find_way(lost_other);
-        srow = u_dir.u_state_ram.mem[e_set[i]];
-        srow[w2*STATE_CODE_W+1] = ~srow[w2*STATE_CODE_W+1];
-        srow[w2*STATE_CODE_W+2] = ~srow[w2*STATE_CODE_W+2];
-        u_dir.u_state_ram.mem[e_set[i]] = srow;
+        if (w2 < 0) begin
+          fail($sformatf("line %h absent at the held pulse of line %h", lost_other, lost_line));
+        end else begin
+          srow = u_dir.u_state_ram.mem[e_set[i]];
+          srow[w2*STATE_CODE_W+1] = ~srow[w2*STATE_CODE_W+1];
+          srow[w2*STATE_CODE_W+2] = ~srow[w2*STATE_CODE_W+2];
+          u_dir.u_state_ram.mem[e_set[i]] = srow;
+          err_injected = 1'b1;
+          lost_live = 1'b1;
+          lost_set = e_set[i];
+          lost_way = w2;
+          lost_entry = i;
+          lost_cycle = cycle;
+        end
         lost_armed = 1'b0;
       end
-      // The completion write reached the array at the previous edge, so the error is injected
-      // now, before the replay woken by the pulse reads the row.
       if (absent_armed && e_line[i] == absent_line) begin
         logic [16*TAG_CODE_W-1:0] row;
         row = u_dir.u_tag_ram.mem[e_set[i]];
@@ -1949,11 +1996,25 @@ module tb_lookup;
   bit err_injected;
   int err_events;
   logic [3:0] err_last_kind;
+  logic [3:0] err_last_way;
+  logic [47:0] err_last_addr;
 
-  // first request lookup chosen at T0 after the held pulse of the watched line
+  // lost state word put into another way of a held line's set at its held pulse
+  bit lost_case;
   bit lost_armed;
+  bit lost_live;
   logic [41:0] lost_line;
   logic [41:0] lost_other;
+  int lost_set;
+  int lost_way;
+  int lost_entry;
+  int lost_cycle;
+  int lost_lookups;
+  int lost_taken;
+  int lost_writes;
+  int state_uncorr_events;
+
+  // first request lookup chosen at T0 after the held pulse of the watched line
   bit owner_watch;
   logic [41:0] owner_line;
   int owner_src;
@@ -2003,9 +2064,19 @@ module tb_lookup;
       if (tp_err_valid) begin
         err_events++;
         err_last_kind = tp_err_kind;
+        err_last_way  = tp_err_way;
+        err_last_addr = tp_err_addr;
         if (!err_injected)
           fail($sformatf("error event kind %0d without an injected error", tp_err_kind));
       end
+      if (tp_event[YL2_EVT_STATE_UNCORR]) begin
+        state_uncorr_events++;
+        if (!err_injected) fail("uncorrectable state row counted without an injected error");
+      end
+
+      // lookups that read the lost word while no entry reserves its way, each counted once
+      if (lost_live && cycle > lost_cycle && u_tagpipe.t3_valid && set_of(line_t3) == lost_set)
+        lost_lookups++;
 
       t4_dataless = tp_gnt_issue_valid_t4 && !(tp_dreq_valid_t4 && (tp_dreq_op_t4 == 2'd0 || tp_dreq_op_t4 == 2'd3));
       observe_t4();
@@ -2376,21 +2447,66 @@ module tb_lookup;
   // chosen after the held pulse and release the entry at its T3.
   localparam HELD_FIRST_TRIALS = 4;
 
-  // a held requester's replay meets a lost state word in another way with no writeback entry free
+  // A held WriteUncached's replay meets a lost state word in another way of its set while no
+  // writeback entry is free. It waits for one with its entry held, the maintenance entry then
+  // takes the lost line and the replay performs the write.
   task automatic run_held_lost_state();
+    logic [16*TAG_CODE_W-1:0] tag_row;
+    int w;
+    lost_case = 1'b1;
     lost_other = line_of(12, 1300);
+    lost_line = line_of(12, 1301);
     warm_line(lost_other);
     drain(3000);
     wb_capacity = 0;
-    err_injected = 1'b1;
-    lost_line = line_of(12, 1301);
+    err_events = 0;
     lost_armed = 1'b1;
     send_request(8, YL2_OPC_WRITE_UNCACHED, lost_line);
     wait_cycles(300);
+
+    // parked for a writeback entry
+    if (lost_armed) fail($sformatf("request of line %h was not held", lost_line));
+    else if (!lost_live) fail("lost state word acted on while no writeback entry was free");
+    else if (!e_valid[lost_entry] || e_line[lost_entry] != lost_line || e_phase[lost_entry] != PH_HELD)
+      fail($sformatf("entry %0d of line %h not held while its replay waits for a writeback entry",
+                     lost_entry, lost_line));
     @(negedge clk);
     wb_capacity = 16;
     wb_kick = 1'b1;
     drain(3000);
+
+    // lost line dropped and its way out of use
+    if (lost_taken != 1)
+      fail($sformatf("maintenance entry taken %0d times for the lost word of line %h", lost_taken,
+                     lost_other));
+    if (find_way(lost_other) >= 0) fail($sformatf("lost line %h still present", lost_other));
+    tag_row = u_dir.u_tag_ram.mem[lost_set];
+    if (tag_row[lost_way*TAG_CODE_W+TAG_W] || u_dir.u_oos_ram.mem[lost_set][lost_way] != 1'b1)
+      fail($sformatf("way %0d of the lost line valid %0d in service %0d", lost_way,
+                     tag_row[lost_way*TAG_CODE_W+TAG_W], !u_dir.u_oos_ram.mem[lost_set][lost_way]));
+
+    // one fatal error with the lost line's address and way
+    if (err_events != 1 || err_last_kind != 4'd3 || err_last_addr != {lost_other, 6'd0} ||
+        int'(err_last_way) != lost_way)
+      fail($sformatf("%0d error events, last kind %0d line %h way %0d, for the lost word of line %h way %0d",
+                     err_events, err_last_kind, err_last_addr[47:6], err_last_way, lost_other,
+                     lost_way));
+    if (lost_lookups == 0 || state_uncorr_events != lost_lookups)
+      fail($sformatf("%0d uncorrectable state rows counted in %0d lookups of the lost word",
+                     state_uncorr_events, lost_lookups));
+
+    // write performed by the requester's replay
+    w = find_way(lost_line);
+    if (!e_released[lost_entry])
+      fail($sformatf("entry %0d of line %h never released", lost_entry, lost_line));
+    if (find_req(8, lost_line) >= 0 || lost_writes != 1)
+      fail($sformatf("WriteUncached of line %h granted %0d, written %0d times", lost_line,
+                     find_req(8, lost_line) < 0, lost_writes));
+    if (w < 0 || !dir_same(ref_dir[lost_set][w], dir_word(1'b1, 8'h00, 1'b0, 0, 0)))
+      fail($sformatf("line %h in way %0d not left dirty with no L1 holder", lost_line, w));
+    $display("  lost word met in %0d lookups, %0d error events, kind %0d", lost_lookups,
+             err_events, err_last_kind);
+    lost_case = 1'b0;
   endtask
 
   task automatic run_held_first();
@@ -2824,6 +2940,9 @@ module tb_lookup;
     ms_held_valid = 0;
     ms_held_idx = '0;
     absent_armed = 1'b0;
+    lost_case = 1'b0;
+    lost_armed = 1'b0;
+    lost_live = 1'b0;
     ms_retire_set = '0;
     ms_cmp_valid = 0;
     ms_cmp_idx = '0;
