@@ -2039,6 +2039,25 @@ Progress tests
        to fresh lines of the bank and take grants in 30% of cycles
      - each of the 16 requests of a round granted within 16 (59 + A + R + 128)
        cycles, the lines then found in way 0 only
+   * - ``held_flush_release``
+     - Bank 0 with reads answered in 12 cycles (40 for line L) and writes
+       taken at once, their B held. Sets 0 to 59 and 200 to 259 are filled
+       with lines dirty in the L2 alone by full-line WriteUncached. Cores 1
+       to 7 send 32 ReadShared misses to sets 200 to 231, whose dirty victims
+       take every writeback entry, and 28 more to sets 232 to 259, which park
+       on a writeback entry. Core 0 sends a full-line WriteUncached to line L
+       of set 100, and flush-all starts while L is read. From then on memory
+       answers one write every 12 cycles.
+     - the WriteUncached granted at most 249 cycles after the last R beat of
+       L: the 34-cycle retirement bound, the 36 counted cycles of the replay
+       doubled for the walk's share, three cycles to its lookup's action, the
+       12 cycles of a two-beat WriteUncached hit and 128 cycles for the
+       pipeline's other stalls. At the grant the walk has dirty lines of sets
+       0 to 59 left and some ReadShared still waits, and bank 0 counts at
+       least 28 parks within 240 cycles of ``FLUSH_CMD``. The flush-all
+       ends with ``IRQ_STATUS`` bit 6 alone, ``STATUS`` idle and every write
+       answered, and memory holds a value of each line's window from
+       ``FLUSH_CMD`` on.
 
 The interface specification states no response time under traffic. The
 bounds of the three partitioned tests are built from the idle figures so that

@@ -57,11 +57,15 @@ module tb_axi_mem (
   int err_pct = 0;
   bit reorder = 1'b0;
   bit stop_on_error = 1'b1;
+  int b_gap = 0;
 
   // per-line write controls: B held after W, B answered SLVERR, data stored only at B
   bit hold_b_line[logic [41:0]];
   bit error_b_line[logic [41:0]];
   bit commit_at_b = 1'b0;
+
+  // per-line read latency, in place of read_latency
+  int read_latency_line[logic [41:0]];
 
   longint clock_count = 0;
   longint garbage_sequence = 0;
@@ -86,6 +90,7 @@ module tb_axi_mem (
     logic [1:0]   resp;
     logic [511:0] data;
     logic [1:0]   poison;
+    bit           own_latency;
   } read_t;
 
   typedef struct {
@@ -133,6 +138,7 @@ module tb_axi_mem (
   bit b_active = 1'b0;
   bit b_shown = 1'b0;
   bit w_beat = 1'b0;
+  longint b_next = 0;
   logic [255:0] w_first_data;
   logic w_first_poison;
 
@@ -227,6 +233,11 @@ module tb_axi_mem (
     else if (hold_b_line.exists(line)) hold_b_line.delete(line);
   endfunction
 
+  function automatic void line_read_latency(input logic [41:0] line, input int latency);
+    if (latency > 0) read_latency_line[line] = latency;
+    else if (read_latency_line.exists(line)) read_latency_line.delete(line);
+  endfunction
+
   function automatic void error_line(input logic [41:0] line, input bit error);
     if (error) error_b_line[line] = 1'b1;
     else if (error_b_line.exists(line)) error_b_line.delete(line);
@@ -279,7 +290,9 @@ module tb_axi_mem (
 
     entry.id   = arid;
     entry.line = araddr[47:6];
-    entry.due  = clock_count + at_least_one(read_latency);
+    entry.own_latency = read_latency_line.exists(entry.line);
+    entry.due = clock_count +
+        at_least_one(entry.own_latency ? read_latency_line[entry.line] : read_latency);
     if (reorder) entry.due += longint'($urandom_range(REORDER_JITTER));
     entry.data   = read_line(entry.line);
     entry.poison = read_line_poison(entry.line);
@@ -366,14 +379,21 @@ module tb_axi_mem (
   endfunction
 
   // next read response, oldest first unless reordering
+  // A read of a line with its own latency is passed over until it is due, so it delays no other.
   function automatic void choose_read();
     int candidates[$];
     int pick;
     if (reorder) begin
       for (int i = 0; i < read_queue.size(); i++)
       if (read_queue[i].due <= clock_count + 1) candidates.push_back(i);
-    end else if (read_queue.size() > 0 && read_queue[0].due <= clock_count + 1) begin
-      candidates.push_back(0);
+    end else begin
+      for (int i = 0; i < read_queue.size(); i++) begin
+        if (read_queue[i].due <= clock_count + 1) begin
+          candidates.push_back(i);
+          break;
+        end
+        if (!read_queue[i].own_latency) break;
+      end
     end
     if (candidates.size() == 0) return;
     pick = candidates[$urandom_range(candidates.size()-1)];
@@ -385,10 +405,12 @@ module tb_axi_mem (
 
   // next write response, in order within an ID
   // A held line is passed over, so without reordering the oldest write not held goes next.
+  // With b_gap set, two responses are offered at least that many cycles apart.
   function automatic void choose_write();
     int candidates[$];
     int pick;
     bit older_same_id;
+    if (clock_count + 1 < b_next) return;
     for (int i = 0; i < b_queue.size(); i++) begin
       older_same_id = 1'b0;
       for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) older_same_id = 1'b1;
@@ -401,6 +423,7 @@ module tb_axi_mem (
     b_current = b_queue[pick];
     b_queue.delete(pick);
     b_active = 1'b1;
+    b_next = clock_count + 1 + longint'(b_gap);
   endfunction
 
   function automatic void reset_state();
@@ -418,6 +441,7 @@ module tb_axi_mem (
     b_active = 1'b0;
     b_shown = 1'b0;
     w_beat = 1'b0;
+    b_next = 0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin

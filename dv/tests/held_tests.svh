@@ -277,6 +277,76 @@
     end
   end
 
+
+  // held_flush_release: bank 0, sets 0 to 59 and 200 to 259 dirty, 32 misses that take the
+  // writeback entries, 28 that park on them, and the WriteUncached miss of line L in set 100
+  localparam int HELD_RELEASE_WALK_SETS = 60;
+  localparam int HELD_RELEASE_VICTIM_SET = 200;
+  localparam int HELD_RELEASE_TAKEN = 32;
+  localparam int HELD_RELEASE_PARKED = 28;
+  localparam int HELD_RELEASE_SET = 100;
+  localparam int HELD_RELEASE_READ = 12;
+  localparam int HELD_RELEASE_READ_L = 40;
+  localparam int HELD_RELEASE_B_GAP = 12;
+  localparam int HELD_RELEASE_WRITE_SLOTS = 16;
+  localparam longint HELD_RELEASE_TAG = 120000;
+  localparam int HELD_RELEASE_SETUP_LIMIT = 4000;
+  localparam int HELD_RELEASE_SETTLE = 200;
+  localparam int HELD_RELEASE_WAKE_WINDOW = 20 * HELD_RELEASE_B_GAP;
+  localparam int HELD_RELEASE_WATCH = 40000;
+  localparam int HELD_RELEASE_FLUSH_LIMIT = 200000;
+
+  // Bound from the last R beat of L to the grant of its WriteUncached. The entry is held within
+  // the 34-cycle retirement bound, and the replay is then chosen within 36 cycles in which T0
+  // takes a lookup from the input queue or could. The walk takes T0 at most every other cycle, so
+  // those 36 cycles span at most 72. The replay is performed three cycles after its choice, and
+  // its grant takes at most the two-beat WriteUncached hit figure (12) from there.
+  // On top come the cycles in which the pipeline can take no lookup at all (a sub-bank queue
+  // nearly full, or completion writes holding T0) and the waits the retirement bound leaves out.
+  // The walk reads a dirty line and invalidates a way every 12 cycles here, and 128 cycles are
+  // allowed for them, about as many again as the figures above.
+  localparam int HELD_RELEASE_HOLD = 34;
+  localparam int HELD_RELEASE_REPLAY = 36;
+  localparam int HELD_RELEASE_SHARE = 2;
+  localparam int HELD_RELEASE_PERFORM = 3;
+  localparam int HELD_RELEASE_GRANT = 12;
+  localparam int HELD_RELEASE_STALLS = 128;
+
+  bit held_release_on = 1'b0;
+  logic [41:0] held_release_line;
+  longint held_release_accept = -1;
+  longint held_release_ar = -1;
+  logic [4:0] held_release_id;
+  longint held_release_r_last = -1;
+  longint held_release_grant = -1;
+  int held_release_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && held_release_on) begin
+      for (int core = 1; core < CORES; core++)
+        if (core_req_valid[core] && core_req_ready[core] &&
+            core_req_opcode[core*4+:4] == OPC_READ_SHARED)
+          held_release_reads++;
+      if (held_release_accept < 0 && core_req_valid[0] && core_req_ready[0] &&
+          core_req_opcode[0+:4] == OPC_WRITE_UNCACHED && core_req_addr[6+:42] == held_release_line)
+        held_release_accept = cycle_count;
+
+      // the read of L and its last beat
+      if (held_release_ar < 0 && m_axi_arvalid[0] && m_axi_arready[0] &&
+          m_axi_araddr[6+:42] == held_release_line) begin
+        held_release_ar = cycle_count;
+        held_release_id = m_axi_arid[0+:5];
+      end
+      if (held_release_ar >= 0 && held_release_r_last < 0 && m_axi_rvalid[0] && m_axi_rready[0] &&
+          m_axi_rlast[0] && m_axi_rid[0+:5] == held_release_id)
+        held_release_r_last = cycle_count;
+
+      if (held_release_grant < 0 && core_gnt_valid[0] && core_gnt_ready[0] && core_gnt_last[0] &&
+          core_gnt_line[0+:42] == held_release_line && core_gnt_opcode[0+:4] == OPC_WRITE_UNCACHED)
+        held_release_grant = cycle_count;
+    end
+  end
+
   class held_tests;
 
     static function int plus(input string name, input int otherwise);
@@ -639,6 +709,273 @@
       csr_tests::csr_write("IRQ_ENABLE", 32'h0);
     endtask
 
+
+    // held_flush_release
+
+    static function int release_set(input int index);
+      return index < HELD_RELEASE_WALK_SETS ? index :
+          HELD_RELEASE_VICTIM_SET + index - HELD_RELEASE_WALK_SETS;
+    endfunction
+
+    // ways of the set that are not valid, dirty and free of L1 copies
+    static function int release_not_dirty(input int set);
+      logic [41:0] lines[16];
+      logic [DIR_BITS-1:0] dirs[16];
+      logic [15:0] valid;
+      int count;
+      tb_backdoor::set_entries(0, set, lines, dirs, valid);
+      count = 0;
+      for (int way = 0; way < 16; way++)
+        if (!valid[way] || !dirs[way][2] || dirs[way][10:3] != '0 || dirs[way][14]) count++;
+      return count;
+    endfunction
+
+    static function int release_dirty_left();
+      int count;
+      count = 0;
+      for (int set = 0; set < HELD_RELEASE_WALK_SETS; set++) count += 16 - release_not_dirty(set);
+      return count;
+    endfunction
+
+    static function int release_held(input logic [41:0] lines[], input int first_core);
+      int count;
+      count = 0;
+      foreach (lines[index])
+        if (yl2_ref_l1_state(first_core + index % (CORES - 1), longint'(lines[index])) != ST_I)
+          count++;
+      return count;
+    endfunction
+
+    static function void release_memory(input bit hold, input int gap, input int latency);
+      memory_hold_b(0, hold);
+      gen_mem[0].u_mem.b_gap = gap;
+      wrorder_tests::write_latency(0, latency);
+    endfunction
+
+    // Memory reads take 12 cycles (40 for L) and writes are taken at once, their B held until
+    // FLUSH_CMD and then answered one every 12 cycles.
+    static task test_held_flush_release();
+      logic [41:0] taken[];
+      logic [41:0] parked[];
+      logic [41:0] line;
+      logic [31:0] unused;
+      logic [31:0] status;
+      logic [31:0] irq_status;
+      longint tag;
+      longint since;
+      longint start;
+      longint done;
+      longint bound;
+      longint parks;
+      longint keep_hang;
+      int allowed;
+      int not_dirty;
+      int granted;
+      int dirty_left;
+      int parked_left;
+      bit snapped;
+      bit error;
+      string what;
+      string problems[$];
+
+      what = "held WriteUncached under flush-all";
+      if (SETS < 512) begin
+        held_fail('0, $sformatf("%s needs 512 sets, build has %0d", what, SETS));
+        return;
+      end
+      csr_tests::csr_write("PREF_CTRL", 32'h0);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, HELD_RELEASE_READ, 100, 1'b0, 1'b0);
+      tag = HELD_RELEASE_TAG;
+
+      // sets 0 to 59 and 200 to 259 full of lines dirty in the L2 alone
+      /*verilator unroll_disable*/
+      for (int way = 0; way < 16; way++) begin
+        /*verilator unroll_disable*/
+        for (int index = 0; index < 2 * HELD_RELEASE_WALK_SETS; index++) begin
+          push_write((way + index) % CORES, {make_line(0, release_set(index), tag, SET_BITS), 6'd0},
+                     '1, 1'b1);
+          tag++;
+        end
+      end
+      wait_idle(64);
+      not_dirty = 0;
+      for (int index = 0; index < 2 * HELD_RELEASE_WALK_SETS; index++)
+        not_dirty += release_not_dirty(release_set(index));
+      $display("HELD release: %0d sets of bank 0 filled by cycle %0d, %0d ways not dirty in the L2 alone",
+               2 * HELD_RELEASE_WALK_SETS, cycle_count, not_dirty);
+      if (not_dirty != 0) begin
+        held_fail('0, $sformatf("%s set-up: %0d ways of the dirty sets not valid and dirty without L1 copies",
+                                what, not_dirty));
+        return;
+      end
+
+      // 32 misses whose dirty victims take every writeback entry, their B held
+      // the parked misses wait for the walk over sets 0 to 59, 960 writes 12 cycles apart
+      keep_hang = hang_cycles;
+      hang_cycles = 2 * HELD_RELEASE_WATCH;
+      release_memory(1'b1, 0, HELD_RELEASE_B_GAP);
+      held_release_on = 1'b1;
+      taken = new[HELD_RELEASE_TAKEN];
+      foreach (taken[index]) begin
+        taken[index] = make_line(0, HELD_RELEASE_VICTIM_SET + index, tag, SET_BITS);
+        tag++;
+        push(1 + index % (CORES - 1), CMD_LOAD, {taken[index], 6'd0});
+      end
+      since = cycle_count;
+      granted = 0;
+      while (cycle_count < since + longint'(HELD_RELEASE_SETUP_LIMIT) &&
+             (granted < HELD_RELEASE_TAKEN ||
+              gen_mem[0].u_mem.writes_outstanding < HELD_RELEASE_WRITE_SLOTS)) begin
+        @(negedge clk);
+        granted = release_held(taken, 1);
+      end
+      $display("HELD release: %0d of %0d misses with dirty victims granted, %0d writes held at bank 0 by cycle %0d",
+               granted, HELD_RELEASE_TAKEN, gen_mem[0].u_mem.writes_outstanding, cycle_count);
+      if (granted < HELD_RELEASE_TAKEN || gen_mem[0].u_mem.writes_outstanding != HELD_RELEASE_WRITE_SLOTS)
+        problems.push_back($sformatf("set-up: %0d of %0d misses granted and %0d writes outstanding within %0d cycles, expected all and %0d",
+                                     granted, HELD_RELEASE_TAKEN, gen_mem[0].u_mem.writes_outstanding,
+                                     HELD_RELEASE_SETUP_LIMIT, HELD_RELEASE_WRITE_SLOTS));
+
+      // 28 misses that find no writeback entry
+      held_release_reads = 0;
+      parked = new[HELD_RELEASE_PARKED];
+      foreach (parked[index]) begin
+        parked[index] = make_line(0, HELD_RELEASE_VICTIM_SET + HELD_RELEASE_TAKEN + index, tag,
+                                  SET_BITS);
+        tag++;
+        push(1 + index % (CORES - 1), CMD_LOAD, {parked[index], 6'd0});
+      end
+      since = cycle_count;
+      while (cycle_count < since + longint'(HELD_RELEASE_SETUP_LIMIT) &&
+             held_release_reads < HELD_RELEASE_PARKED)
+        @(negedge clk);
+      run_cycles(HELD_RELEASE_SETTLE);
+      parked_left = HELD_RELEASE_PARKED - release_held(parked, 1);
+      $display("HELD release: %0d of %0d further misses accepted, %0d not granted at cycle %0d",
+               held_release_reads, HELD_RELEASE_PARKED, parked_left, cycle_count);
+      if (held_release_reads != HELD_RELEASE_PARKED || parked_left != HELD_RELEASE_PARKED)
+        problems.push_back($sformatf("set-up: %0d of %0d further misses accepted and %0d granted, expected all accepted and none granted",
+                                     held_release_reads, HELD_RELEASE_PARKED,
+                                     HELD_RELEASE_PARKED - parked_left));
+      csr_tests::csr_clear_counters();
+      csr_tests::csr_write("IRQ_ENABLE", 32'h1 << CSR_IRQ_FLUSH_DONE);
+
+      // the WriteUncached miss of L, then flush-all while L is read
+      line = make_line(0, HELD_RELEASE_SET, tag, SET_BITS);
+      tag++;
+      held_release_line = line;
+      gen_mem[0].u_mem.line_read_latency(line, HELD_RELEASE_READ_L);
+      push_write(0, {line, 6'd0}, '1, 1'b1);
+      since = cycle_count;
+      while (cycle_count < since + longint'(HELD_RELEASE_SETUP_LIMIT) && held_release_ar < 0)
+        @(negedge clk);
+      if (held_release_ar < 0 || problems.size() != 0) begin
+        if (held_release_ar < 0)
+          problems.push_back($sformatf("set-up: no read of L within %0d cycles", HELD_RELEASE_SETUP_LIMIT));
+        foreach (problems[index]) held_fail({line, 6'd0}, {what, ": ", problems[index]});
+        release_memory(1'b0, 0, 20);
+        hang_cycles = keep_hang;
+        return;
+      end
+      csr_tests::csr_access(1'b1, csr_tests::csr_off("FLUSH_CMD"), 32'h1, 4'hF, unused, error);
+      start = cycle_count;
+      release_memory(1'b0, HELD_RELEASE_B_GAP, HELD_RELEASE_B_GAP);
+      if (error) problems.push_back("FLUSH_CMD refused while idle");
+      csr_tests::csr_read("STATUS", status);
+      if (!status[2]) problems.push_back($sformatf("STATUS %h not busy right after FLUSH_CMD", status));
+
+      // the grant of L and where the walk and the parked misses were then, and the parks of the
+      // first 20 write responses of the walk
+      snapped = 1'b0;
+      parks = -1;
+      dirty_left = -1;
+      parked_left = -1;
+      while (cycle_count < start + longint'(HELD_RELEASE_WATCH) && (!snapped || parks < 0)) begin
+        @(negedge clk);
+        if (!snapped && held_release_grant >= 0) begin
+          dirty_left = release_dirty_left();
+          parked_left = HELD_RELEASE_PARKED - release_held(parked, 1);
+          snapped = 1'b1;
+        end
+        if (parks < 0 && cycle_count >= start + longint'(HELD_RELEASE_WAKE_WINDOW))
+          csr_tests::csr_counter(0, CSR_EV_PARK, parks);
+      end
+      allowed = HELD_RELEASE_HOLD + HELD_RELEASE_SHARE * HELD_RELEASE_REPLAY + HELD_RELEASE_PERFORM +
+          HELD_RELEASE_GRANT + HELD_RELEASE_STALLS;
+      bound = longint'(allowed);
+      $display("HELD release of %h: accepted at cycle %0d, read at %0d, last R beat at %0d, FLUSH_CMD at %0d, granted at %0d, %0d cycles after the last R beat, bound %0d",
+               {line, 6'd0}, held_release_accept, held_release_ar, held_release_r_last, start,
+               held_release_grant, held_release_grant - held_release_r_last, bound);
+      $display("HELD release: at the grant %0d dirty lines left in sets 0 to %0d, %0d of %0d misses still parked, %0d parks in bank 0 from the parked set-up to %0d cycles after FLUSH_CMD",
+               dirty_left, HELD_RELEASE_WALK_SETS - 1, parked_left, HELD_RELEASE_PARKED, parks,
+               HELD_RELEASE_WAKE_WINDOW);
+      if (held_release_r_last < 0)
+        problems.push_back($sformatf("no last R beat of L by cycle %0d", cycle_count));
+      else if (held_release_grant < 0)
+        problems.push_back($sformatf("WriteUncached of L not granted by cycle %0d, %0d cycles after the last R beat at cycle %0d, bound %0d",
+                                     cycle_count, cycle_count - held_release_r_last,
+                                     held_release_r_last, bound));
+      else if (held_release_grant - held_release_r_last > bound)
+        problems.push_back($sformatf("WriteUncached of L granted at cycle %0d, %0d cycles after the last R beat at cycle %0d, bound %0d",
+                                     held_release_grant, held_release_grant - held_release_r_last,
+                                     held_release_r_last, bound));
+      else begin
+        // the grant came while the walk and the parked misses still wanted writeback entries
+        if (held_release_r_last <= start)
+          problems.push_back($sformatf("last R beat of L at cycle %0d, before FLUSH_CMD at %0d",
+                                       held_release_r_last, start));
+        if (dirty_left == 0)
+          problems.push_back($sformatf("no dirty line left in sets 0 to %0d at the grant of L, walk not ahead of set %0d",
+                                       HELD_RELEASE_WALK_SETS - 1, HELD_RELEASE_SET));
+        if (parked_left == 0)
+          problems.push_back("every parked miss granted before L");
+        if (parks < longint'(HELD_RELEASE_PARKED))
+          problems.push_back($sformatf("%0d parks in bank 0 within %0d cycles of FLUSH_CMD, the parked misses were not woken again",
+                                       parks, HELD_RELEASE_WAKE_WINDOW));
+      end
+
+      // flush-all done, every write answered
+      done = -1;
+      while (done < 0 && cycle_count < start + longint'(HELD_RELEASE_FLUSH_LIMIT)) begin
+        @(negedge clk);
+        if (irq) done = cycle_count;
+      end
+      csr_tests::csr_read("STATUS", status);
+      csr_tests::csr_read("IRQ_STATUS", irq_status);
+      $display("HELD release: flush-all from cycle %0d done at %0d, STATUS %h, IRQ_STATUS %h",
+               start, done, status, irq_status);
+      if (done < 0)
+        problems.push_back($sformatf("flush-all not done within %0d cycles of FLUSH_CMD (STATUS %h, IRQ_STATUS %h)",
+                                     HELD_RELEASE_FLUSH_LIMIT, status, irq_status));
+      else if ((irq_status & 32'h7F) != (32'h1 << CSR_IRQ_FLUSH_DONE) || (status & 32'h7) != 32'h1)
+        problems.push_back($sformatf("after flush-all STATUS %h and IRQ_STATUS %h, expected 1 and %h",
+                                     status, irq_status, 32'h1 << CSR_IRQ_FLUSH_DONE));
+      if (done >= 0 && !gen_mem[0].u_mem.idle())
+        problems.push_back($sformatf("flush-all done at cycle %0d with %0d writes of bank 0 unanswered",
+                                     done, gen_mem[0].u_mem.writes_outstanding));
+      csr_tests::csr_clear_status(32'h1 << CSR_IRQ_FLUSH_DONE);
+      csr_tests::csr_write("IRQ_ENABLE", 32'h0);
+      @(negedge clk);
+      if (irq) problems.push_back("irq still high after clearing the flush-all done bit");
+
+      foreach (problems[index]) yl2_ref_fail(-1, longint'({line, 6'd0}), {what, ": ", problems[index]});
+      held_release_on = 1'b0;
+      release_memory(1'b0, 0, 20);
+      gen_mem[0].u_mem.line_read_latency(line, 0);
+      for (int bank = 0; bank < BANKS; bank++) memory_knobs(bank, 20, 100, 1'b0, 1'b0);
+      wait_idle(32);
+      hang_cycles = keep_hang;
+
+      // memory holds every line at a value of its window from FLUSH_CMD on
+      if (done >= 0)
+        for (int index = 0; index < yl2_ref_line_count(); index++) begin
+          logic [47:0] addr;
+          addr = {42'(yl2_ref_line_at(index)), 6'd0};
+          yl2_ref_window_final(longint'(addr[47:6]), csr_tests::csr_memory_data(addr),
+                               csr_tests::csr_memory_poison(addr), start, "memory after flush-all");
+        end
+    endtask
   endclass
 
   `TB_TEST(held_random, held_tests::test_held_random())
+  `TB_TEST(held_flush_release, held_tests::test_held_flush_release())
