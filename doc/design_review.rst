@@ -35,6 +35,9 @@ the design or one plan:
      - the constraints of the unit layouts
    * - Writeback claim review
      - the maintenance writeback claim
+   * - Held entry release
+     - the release bound of held entries, a flush walk that starved a held
+       entry's requester, and the review of the bound
 
 .. list-table::
    :header-rows: 1
@@ -621,3 +624,56 @@ the design or one plan:
      - The report gives the number of hold buffers of every unit. The gap
        itself is open (first row).
      - ``make pnr-report``
+   * - Held entry release: a flush walk takes every freed writeback entry
+       over 30 dirty sets ahead of set 100, and each free wakes 28 ReadShared
+       parked on a writeback entry, which are older than core 0's replay of a
+       held WriteUncached of set 100. The oldest woken request goes first at
+       T0, so the replay waits until the walk reaches set 100 (11,680 cycles
+       after the last R beat of the line).
+     - high
+     - Woken requesters of held entries go ahead of every other woken request
+       at T0, oldest first among them, which gives the release the bound of
+       the retirement paragraph of the interface specification.
+     - ``held_flush_release``, lookup case ``held_first``,
+       ``a_owner_first``, ``a_owner_oldest`` and ``a_held_pick_bound``
+       (``yl2_tagpipe_sva``), proofs ``release_pick`` and ``release_decide``
+   * - Held entry release review: a snoop to the requester's core and to
+       another core that holds its grants blocks the requester, so a bound
+       that counts only cycles without a snoop to the requester's own grants
+       is exceeded while the other core stalls.
+     - medium
+     - The bound counts only cycles in which no snoop whose targets include
+       the requester waits for grants to any of its targets. Every target
+       stays blocked, so the snoop itself cannot starve.
+     - ``a_held_pick_bound`` counts with ``block_t0``
+   * - Held entry release review: the microarchitecture claimed proofs of the
+       release, and a bound in counted cycles cannot give the 128 cycles that
+       the liveness proof of the miss entries takes.
+     - medium
+     - The proofs and assertions listed in the first row exist, and the
+       128 cycles are stated as holding under the environment bounds of the
+       liveness proof.
+     - ``release_pick``, ``release_decide``, ``a_held_pick_bound``
+   * - Held entry release review: the requester's replay meets an
+       uncorrectable state word of another way of its set while the
+       maintenance entry is busy or no writeback entry is free, and parks
+       with its entry held for as long as those waits last.
+     - medium
+     - The bound names this wait, and the assertion stops counting while
+       such a replay is parked.
+     - lookup case ``held_lost_state``, ``a_held_park_uncorrectable``
+   * - Held entry release review: an older requester whose way is taken out
+       of use releases its entry unserved, allocates again and becomes an
+       older requester of a held entry once more, which the bound did not
+       count.
+     - low
+     - One counted cycle is added for each such start-over.
+     - ``release_pick``
+   * - Held entry release review: in the re-staged pipeline plan a requester
+       of a held entry without a resource would wait for queued completions
+       of its set, which can follow each other without end, and set spacing
+       adds cycles the bound does not count.
+     - medium
+     - The plan takes such a requester as one that holds a resource, and
+       the bound is stated for the pipeline of the RTL.
+     - none (plan)
