@@ -25,6 +25,9 @@
 #define MAX_MESSAGES 20
 #define PENDING_AHEAD 3
 #define IO_SOURCE 8
+#define SIGHTINGS 32
+#define LEAD_WRITES 12
+#define LEAD_EXTRA 2
 
 // poison value of a word no order can produce, such as an Atomic applied where its old value
 // was not
@@ -112,6 +115,13 @@ typedef struct {
   uint64_t granted;
 } recent_t;
 
+// a grant of S or E with data shows the whole line at one point of its order
+typedef struct {
+  uint64_t time;
+  uint64_t changed_at;
+  word_t words[WORDS];
+} sighting_t;
+
 // one core's place in the line's directory, as far as the ports show it
 typedef struct {
   uint64_t held_since;
@@ -137,6 +147,12 @@ typedef struct line_s {
   int recent_next;
   uint64_t recent_lost;
   int recent_dropped;
+  sighting_t sightings[SIGHTINGS];
+  int sighting_next;
+  int sighting_count;
+  uint64_t sightings_lost;
+  int sightings_dropped;
+  uint64_t changed_at;
 } line_t;
 
 typedef struct {
@@ -586,6 +602,21 @@ static int covered_after(const line_t *entry, int word, const op_t *write, word_
   return (differ & write->mask[word] & (uint8_t)~covered) == 0;
 }
 
+static void record_sighting(line_t *entry, const word_t *seen) {
+  sighting_t *slot = &entry->sightings[entry->sighting_next];
+  if (entry->sighting_count == SIGHTINGS) {
+    if (!entry->sightings_dropped || slot->time > entry->sightings_lost)
+      entry->sightings_lost = slot->time;
+    entry->sightings_dropped = 1;
+  } else {
+    entry->sighting_count++;
+  }
+  slot->time = now;
+  slot->changed_at = entry->changed_at;
+  memcpy(slot->words, seen, sizeof slot->words);
+  entry->sighting_next = (entry->sighting_next + 1) % SIGHTINGS;
+}
+
 // the requester became a sharer, so the data is the latest in the line's order
 static void observe_coherent(line_t *entry, int core, const word_t *seen, const char *what) {
   // writes this observation shows absent are not searched for in any word
@@ -651,6 +682,7 @@ static void observe_coherent(line_t *entry, int core, const word_t *seen, const 
   // later writes must snoop this requester, so every write recorded so far came before
   for (int word = 0; word < WORDS; word++) note_absent(entry, word, seen[word], 0xFF, now);
   for (int i = 0; i < OPS; i++) entry->ops[i].late = 0;
+  record_sighting(entry, seen);
 }
 
 // A read that does not make the requester a sharer is looked up at one point T between its
@@ -682,9 +714,90 @@ static int flight_touches(const flight_t *flight, int word) {
          (!((flight->op->absorbed >> word) & 1) || flight->op->absorbed_at[word] > flight->point);
 }
 
+// a memory copy taken at one point, and the writes of the line around it
+typedef struct {
+  const line_t *entry;
+  uint64_t point;
+  const flight_t *all;
+  int all_count;
+  int undecided;
+} copy_t;
+
+static int lead_search(word_t value, int word, const flight_t **writes, int count, unsigned used,
+                       unsigned need, int depth, word_t target) {
+  if ((used & need) == need && word_equal(value, target)) return 1;
+  if (depth == 0) return 0;
+  for (int i = 0; i < count; i++) {
+    int allowed = 1;
+    if ((used >> i) & 1) continue;
+    for (int j = 0; j < count; j++)
+      if (j != i && !((used >> j) & 1) && writes[j]->granted < writes[i]->issued) allowed = 0;
+    if (!allowed) continue;
+    if (lead_search(op_apply(writes[i]->op, word, value), word, writes, count, used | (1u << i),
+                    need, depth - 1, target))
+      return 1;
+  }
+  return 0;
+}
+
+// The writes performed after the copy's point must turn it into the line that the next grant of
+// S or E showed, unless a store or another change outside those writes came between. A write
+// granted by then, or placed by that grant, is among them.
+static int copy_leads_on(copy_t *copy, const flight_t *flights, int flight_count, unsigned used,
+                         const word_t *seen, unsigned words) {
+  const line_t *entry = copy->entry;
+  const sighting_t *next = NULL;
+  uint64_t t = copy->point;
+
+  if (entry->sightings_dropped && entry->sightings_lost > t) {
+    copy->undecided = 1;
+    return 0;
+  }
+  for (int i = 0; i < entry->sighting_count; i++) {
+    const sighting_t *sighting = &entry->sightings[i];
+    if (sighting->time > t && (!next || sighting->time < next->time)) next = sighting;
+  }
+  if (!next || next->changed_at >= t) return 1;
+
+  for (int word = 0; word < WORDS; word++) {
+    const flight_t *writes[LEAD_WRITES];
+    unsigned need = 0;
+    int count = 0;
+    int depth;
+    if (!((words >> word) & 1)) continue;
+    for (int k = 0; k < copy->all_count; k++) {
+      const flight_t *write = &copy->all[k];
+      const op_t *op = write->op;
+      int placed = (op->absorbed >> word) & 1;
+      int before = 0;
+      if (!op_touches(op, word) || write->issued > next->time) continue;
+      if (write->granted != NEVER && write->granted <= t) continue;
+      if (placed && op->absorbed_at[word] <= t) continue;
+      for (int f = 0; f < flight_count; f++)
+        if (((used >> f) & 1) && flights[f].op == op) before = 1;
+      if (before) continue;
+      if (count == LEAD_WRITES) {
+        copy->undecided = 1;
+        return 0;
+      }
+      if (write->granted <= next->time || (placed && op->absorbed_at[word] <= next->time))
+        need |= 1u << count;
+      writes[count++] = write;
+    }
+    depth = __builtin_popcount(need) + LEAD_EXTRA;
+    if (depth > count) depth = count;
+    if (depth > ORDER_DEPTH + LEAD_EXTRA) {
+      copy->undecided = 1;
+      return 0;
+    }
+    if (!lead_search(seen[word], word, writes, count, 0, need, depth, next->words[word])) return 0;
+  }
+  return 1;
+}
+
 static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, const word_t *seen,
                          unsigned words, const flight_t *flights, int flight_count, unsigned used,
-                         int depth) {
+                         int depth, copy_t *copy) {
   unsigned unmatched = 0;
   for (int word = 0; word < WORDS; word++) {
     int match = 0;
@@ -697,7 +810,8 @@ static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, cons
       if (!((used >> f) & 1) && flight_touches(&flights[f], word)) reachable_later = 1;
     if (!reachable_later || depth == 0) return 0;
   }
-  if (!unmatched) return 1;
+  if (!unmatched)
+    return !copy || copy_leads_on(copy, flights, flight_count, used, seen, words);
 
   // a write left out is simply placed after the read, so only writes to unmatched words are tried
   for (int f = 0; f < flight_count; f++) {
@@ -716,7 +830,7 @@ static int order_matches(word_t sets[WORDS][CANDIDATES], const int *counts, cons
                             : sets[word][k];
     }
     if (order_matches(next, next_counts, seen, words, flights, flight_count, used | (1u << f),
-                      depth - 1))
+                      depth - 1, copy))
       return 1;
   }
   return 0;
@@ -746,9 +860,11 @@ static int window_flights(line_t *entry, uint64_t from, const op_t *self, flight
   return count;
 }
 
-// some point of the window and some order of the writes in flight there give the words asked
+// Some point of the window and some order of the writes in flight there give the words asked.
+// With copy set the words are a memory copy, which must also lead on to the next grant that
+// showed the line, and undecided is set where the model's records or limits stopped that check.
 static int window_matches(line_t *entry, uint64_t from, const op_t *self, const word_t *seen,
-                          unsigned words) {
+                          unsigned words, int copy, int *undecided) {
   flight_t all[OPS + RECENT];
   int all_count = window_flights(entry, from, self, all);
   uint64_t points[4 * (HISTORY * WORDS + OPS + RECENT) + 1];
@@ -775,6 +891,8 @@ static int window_matches(line_t *entry, uint64_t from, const op_t *self, const 
     word_t sets[WORDS][CANDIDATES];
     int counts[WORDS];
     int repeated = 0;
+    int matched;
+    copy_t around = {entry, t, all, all_count, 0};
 
     for (int q = 0; q < p; q++) repeated |= points[q] == t;
     if (repeated) continue;
@@ -784,9 +902,11 @@ static int window_matches(line_t *entry, uint64_t from, const op_t *self, const 
         flights[flight_count++].point = t;
       }
     for (int word = 0; word < WORDS; word++) counts[word] = values_at(&entry->words[word], t, sets[word]);
-    if (order_matches(sets, counts, seen, words, flights, flight_count, 0,
-                      flight_count < ORDER_DEPTH ? flight_count : ORDER_DEPTH))
-      return 1;
+    matched = order_matches(sets, counts, seen, words, flights, flight_count, 0,
+                            flight_count < ORDER_DEPTH ? flight_count : ORDER_DEPTH,
+                            copy ? &around : NULL);
+    if (undecided) *undecided |= around.undecided;
+    if (matched) return 1;
   }
   return 0;
 }
@@ -809,12 +929,12 @@ static void observe_window(line_t *entry, int core, uint64_t from, const op_t *s
            "%s: reference model dropped values inside the read's window", what);
       return;
     }
-  if (window_matches(entry, from, self, seen, words)) return;
+  if (window_matches(entry, from, self, seen, words, 0, NULL)) return;
 
   // a word no point explains, or the words come from different points
   for (int word = 0; word < WORDS; word++) {
     if (!((words >> word) & 1)) continue;
-    if (window_matches(entry, from, self, seen, 1u << word)) {
+    if (window_matches(entry, from, self, seen, 1u << word, 0, NULL)) {
       alone |= 1u << word;
     } else if (!reorder_reachable(entry, word, self, seen[word], 0xFF, NULL, NULL, NULL) &&
                !window_hidden(entry, word, from, seen[word])) {
@@ -1356,6 +1476,7 @@ void yl2_ref_owner_line(int core, long long line, const svBitVecVal *data, int p
     return;
   }
   entry->l1[core] = ST_M;
+  entry->changed_at = now;
   trace_words((uint64_t)line, core, "store", data);
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
@@ -1398,6 +1519,7 @@ void yl2_ref_load(int core, long long addr_in, long long value, int poison) {
 void yl2_ref_poison_beats(long long line, int beats) {
   line_t *entry = find_line((uint64_t)line, 1);
   word_t poisoned = {0, 1};
+  entry->changed_at = now;
   for (int word = 0; word < WORDS; word++) {
     if (!((beats >> (word / 4)) & 1)) continue;
     note_overwrite(&entry->words[word], 0xFF);
@@ -1436,6 +1558,7 @@ void yl2_ref_final(long long line, const svBitVecVal *data, int poison, int chec
 void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
   line_t *entry = find_line((uint64_t)line, 1);
   word_t seen[WORDS];
+  entry->changed_at = now;
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
     if ((entry->undefined >> word) & 1) {
@@ -1453,17 +1576,27 @@ void yl2_ref_set_line(long long line, const svBitVecVal *data, int poison) {
 void yl2_ref_line_undefined(long long line) {
   line_t *entry = find_line((uint64_t)line, 1);
   entry->undefined = (1u << WORDS) - 1;
+  entry->changed_at = now;
   trace_words(entry->line, -1, "write error, memory value undefined", NULL);
 }
 
 // an uncorrectable directory state word sends SnoopInvalidate to every core
 void yl2_ref_state_lost(long long line) { find_line((uint64_t)line, 1)->state_lost = 1; }
 
-// every word holds a value it had at or after cycle from (that value or a newer one)
+// Memory holds the line as one lookup at or after cycle from found it (a flush walk, or the
+// eviction of a line allocated again after the walk). A word the history does not explain needs
+// the whole line from one point of that window, with some of the writes in flight there applied
+// in some order, because the history misses the values a write performed ahead of earlier grants
+// passed through.
 void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, long long from,
                           const char *where) {
   line_t *entry = find_line((uint64_t)line, 0);
   word_t seen[WORDS];
+  unsigned words = 0;
+  unsigned missing = 0;
+  unsigned alone = 0;
+  int undecided = 0;
+  uint64_t start = (uint64_t)from > WINDOW_SLACK ? (uint64_t)from - WINDOW_SLACK : 0;
   if (!entry) return;
   words_of(data, poison, seen);
   for (int word = 0; word < WORDS; word++) {
@@ -1476,11 +1609,39 @@ void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, l
            "%s: reference model dropped values newer than cycle %lld", where, from);
       continue;
     }
+    words |= 1u << word;
     for (int i = 0; i < count; i++)
       if (word_equal(bases[i], seen[word])) match = 1;
-    if (!match) {
-      fail(-1, word_addr(entry->line, word), bases[0].value, seen[word].value,
+    if (!match) missing |= 1u << word;
+  }
+  if (!missing || window_matches(entry, start, NULL, seen, words, 1, &undecided)) return;
+
+  if (undecided)
+    fail(-1, entry->line << 6, (uint64_t)from, 0,
+         "%s: reference model dropped the grants or cannot order the writes after a point of the "
+         "window", where);
+  for (int word = 0; word < WORDS; word++) {
+    word_t bases[HISTORY];
+    int count;
+    if (!((missing >> word) & 1)) continue;
+    if (window_matches(entry, start, NULL, seen, 1u << word, 1, NULL)) {
+      alone |= 1u << word;
+      continue;
+    }
+    count = window_values(&entry->words[word], (uint64_t)from, bases);
+    if (window_matches(entry, start, NULL, seen, 1u << word, 0, NULL))
+      fail(-1, word_addr(entry->line, word), count ? bases[0].value : 0, seen[word].value,
+           "%s holds a value that the next grant of the line rules out", where);
+    else
+      fail(-1, word_addr(entry->line, word), count ? bases[0].value : 0, seen[word].value,
            "%s holds a value older than cycle %lld", where, from);
+    show_word(entry, word);
+  }
+  if (alone == missing) {
+    fail(-1, entry->line << 6, 0, 0, "%s holds words from different points of the line's order",
+         where);
+    for (int word = 0; word < WORDS && errors <= MAX_MESSAGES; word++) {
+      printf("  word %d seen %016" PRIx64 " poison %d\n", word, seen[word].value, seen[word].poison);
       show_word(entry, word);
     }
   }

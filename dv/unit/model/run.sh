@@ -20,7 +20,7 @@ timeout 60 "$build/tb_ref" >"$build/tb_ref.log" 2>&1
 status=$?
 grep -E "^(PASS|FAIL)" "$build/tb_ref.log"
 # every case reports, so a crash or a missing verdict fails the run
-cases=$(grep -c '\(atomic_behind_write\|io_case\|io_read_case\|directory_case\|memory_case\)("' dv/unit/model/tb_ref.c)
+cases=$(grep -c '\(atomic_behind_write\|io_case\|io_read_case\|directory_case\|memory_case\|flush_case\)("' dv/unit/model/tb_ref.c)
 passed=$(grep -c "^PASS" "$build/tb_ref.log")
 if [ $status -ne 0 ] || [ "$passed" -ne "$cases" ]; then
   echo "FAIL model self-test, $passed of $cases cases passed (see $build/tb_ref.log)"

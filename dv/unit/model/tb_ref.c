@@ -18,6 +18,8 @@ void yl2_io_read_check(long long addr_in, const svBitVecVal *data, int lanes, in
                        long long from);
 void yl2_ref_line_undefined(long long line);
 void yl2_ref_state_lost(long long line);
+void yl2_ref_window_final(long long line, const svBitVecVal *data, int poison, long long from,
+                          const char *where);
 
 enum { READ_SHARED, READ_UNIQUE, UPGRADE, EVICT_CLEAN, EVICT_DIRTY, READ_UNCACHED, WRITE_UNCACHED,
        ATOMIC };
@@ -29,6 +31,7 @@ enum { AMO_SWAP, AMO_ADD };
 #define IO_LINE 0x20001d0ull
 #define DIR_LINE 0x3a0044ull
 #define ERROR_LINE 0x1c2e93ull
+#define FLUSH_LINE 0x200008dull
 
 typedef struct {
   uint64_t word[WORDS];
@@ -442,6 +445,101 @@ static void memory_case(const char *name, int rewrite, int shows_write, int unca
   expect(name, want_error);
 }
 
+// memory copy after flush-all, from FLUSH_CMD at 3012
+enum {
+  COPY_AT_WALK,
+  COPY_AT_START,
+  COPY_LATEST,
+  COPY_IO_LAST,
+  COPY_IO_TORN,
+  COPY_UNCACHED_TORN,
+  COPY_STALE
+};
+
+// The writes of one line in flush_io_traffic, seed 1, with their data and masks. Core 4 writes the
+// whole line (granted at 1550), an I/O burst writes part of it (AW at 2966, B at 3391) and core 6
+// writes part of it (issued at 3198, granted at 3224). With `observed` core 6 reads the line with
+// ReadUnique (granted at 3380) and sees the I/O write under its own. The walk may copy the line
+// before the I/O write, between the two writes or after both, and with the I/O write last only
+// where no grant shows the order. A copy with the I/O write in some words only, with core 6's
+// write in some words only, or without core 4's write is not a value of the line at any point
+// from 3012 on.
+static void flush_case(const char *name, int copy, int observed, int want_error) {
+  static const uint64_t start_words[WORDS] = {
+      0x079c4e679c66a92full, 0xa40000000000009dull, 0xa40000000000006cull, 0xa400000000000068ull,
+      0xa200000000000075ull, 0xd17a00004eb68876ull, 0xb4bc00e700000077ull, 0x223a32da099d1f78ull};
+  static const uint64_t io_words[WORDS] = {
+      0x00aed6007d000000ull, 0x2000030004b00074ull, 0x004909000000004bull, 0x00002e188a000010ull,
+      0x00470000dd00ea00ull, 0x800000000000ef00ull, 0x0042a40000bf009cull, 0x00006ec2480000eeull};
+  line_value_t start;
+  line_value_t io;
+  line_value_t uncached;
+  line_value_t walk;
+  line_value_t latest;
+  line_value_t memory;
+  svBitVecVal full_mask[2];
+  svBitVecVal io_mask[2] = {0x3961ad68, 0x3965824a};
+  svBitVecVal uncached_mask[2] = {0x75430e54, 0x273664f7};
+  svBitVecVal bits[16];
+  int slot;
+
+  yl2_ref_init(1, 1);
+  for (int word = 0; word < WORDS; word++) {
+    start.word[word] = start_words[word];
+    io.word[word] = io_words[word];
+    uncached.word[word] = 0xb600000000000171ull + (uint64_t)word;
+  }
+  word_mask(full_mask, 0xFF, -1, 0);
+  walk = start;
+  apply_write(&walk, &io, io_mask);
+  latest = walk;
+  apply_write(&latest, &uncached, uncached_mask);
+
+  at(1538);
+  issue(4, WRITE_UNCACHED, FLUSH_LINE << 6, &start, full_mask, 0, 0);
+  at(1550);
+  grant(4, FLUSH_LINE, WRITE_UNCACHED, GNT_I, NULL);
+  at(2966);
+  to_bits(&io, bits);
+  slot = yl2_io_write_open((long long)FLUSH_LINE, bits, io_mask);
+  at(3198);
+  issue(6, WRITE_UNCACHED, FLUSH_LINE << 6, &uncached, uncached_mask, 0, 0);
+  at(3224);
+  grant(6, FLUSH_LINE, WRITE_UNCACHED, GNT_I, NULL);
+  if (observed) {
+    at(3362);
+    issue(6, READ_UNIQUE, FLUSH_LINE << 6, NULL, NULL, 0, 0);
+    at(3380);
+    grant(6, FLUSH_LINE, READ_UNIQUE, GNT_E, &latest);
+  }
+  at(3391);
+  yl2_io_write_commit((long long)FLUSH_LINE, slot);
+
+  switch (copy) {
+    case COPY_AT_WALK: memory = walk; break;
+    case COPY_AT_START: memory = start; break;
+    case COPY_LATEST: memory = latest; break;
+    case COPY_IO_LAST:
+      memory = start;
+      apply_write(&memory, &uncached, uncached_mask);
+      apply_write(&memory, &io, io_mask);
+      break;
+    case COPY_IO_TORN:
+      memory = walk;
+      for (int word = 4; word < WORDS; word++) memory.word[word] = start.word[word];
+      break;
+    case COPY_UNCACHED_TORN:
+      memory = latest;
+      for (int word = 4; word < WORDS; word++) memory.word[word] = walk.word[word];
+      break;
+    default: memory = initial_line(FLUSH_LINE); break;
+  }
+  to_bits(&memory, bits);
+  at(5973);
+  yl2_ref_window_final((long long)FLUSH_LINE, bits, 0, 3012, name);
+  expect(name, want_error);
+}
+
 int main(void) {
   // allowed: the Atomic is looked up ahead of a write that covers what it changed
   atomic_behind_write("atomic_before_covering_write", 0, 0, 0xFF, 758, 0, 0);
@@ -499,6 +597,22 @@ int main(void) {
   memory_case("read_misses_rewrite", 2, 0, 0, 1, 0, 1);
   memory_case("shared_read_misses_rewrite", 2, 0, 0, 0, 0, 1);
   memory_case("other_line_still_checked", 0, 0, 0, 1, 1, 1);
+
+  // allowed: the walk copies the line before, between or after two writes in flight at its lookup
+  flush_case("flush_copy_between_writes", COPY_AT_WALK, 1, 0);
+  flush_case("flush_copy_between_writes_unseen", COPY_AT_WALK, 0, 0);
+  flush_case("flush_copy_at_start", COPY_AT_START, 1, 0);
+  flush_case("flush_copy_latest", COPY_LATEST, 1, 0);
+  flush_case("flush_copy_io_last_unseen", COPY_IO_LAST, 0, 0);
+
+  // forbidden: a copy in the order that core 6's ReadUnique rules out, with one write in some
+  // words only, or without a write granted before the flush started
+  flush_case("flush_copy_io_last", COPY_IO_LAST, 1, 1);
+  flush_case("flush_copy_io_torn", COPY_IO_TORN, 1, 1);
+  flush_case("flush_copy_uncached_torn", COPY_UNCACHED_TORN, 1, 1);
+  flush_case("flush_copy_uncached_torn_unseen", COPY_UNCACHED_TORN, 0, 1);
+  flush_case("flush_copy_stale", COPY_STALE, 1, 1);
+  flush_case("flush_copy_stale_unseen", COPY_STALE, 0, 1);
 
   return failures != 0;
 }

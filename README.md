@@ -183,6 +183,9 @@ Weaknesses:
   and it runs a clean by address only.
 - The reference model does not report a line write that a grant shows lost in
   a word while another write covering that word is still in flight.
+- The memory check after flush-all accepts a word that its history holds from
+  the flush start on, even where a later grant shows that the order which
+  produced the value did not happen.
 - The netlist check of the miss unit testbench runs six of its nine tests, and
   leaves out `yl2_mshr_formal_sva` as well as the checkers bound inside
   `yl2_snoop`.
