@@ -28,7 +28,7 @@ ${timer[@]+"${timer[@]}"} verilator --binary --assert --timing -j 2 --output-gro
   rtl/bank/yl2_tagpipe_pay.v rtl/bank/yl2_tagpipe_inq.v \
   rtl/bank/yl2_tagpipe_dec.v rtl/bank/yl2_tagpipe_svc.v rtl/bank/yl2_tagpipe_stage.v \
   rtl/bank/yl2_tagpipe.v \
-  dv/sva/yl2_tagpipe_sva.sv dv/sva/yl2_dir_sva.sv dv/sva/yl2_repl_sva.sv \
+  dv/sva/yl2_tagpipe_sva.sv dv/sva/yl2_tagpipe_inq_sva.sv dv/sva/yl2_dir_sva.sv dv/sva/yl2_repl_sva.sv \
   dv/sva/yl2_fifo_sva.sv dv/sva/yl2_rr_arb_sva.sv dv/sva/yl2_credit_sva.sv \
   dv/unit/lookup/tb_lookup.sv > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "FAIL: lookup build"; exit 1; }
