@@ -116,6 +116,33 @@ checker, except where it only ties the harness's own records to the unit.
      - smtbmc bitwuzla, k-induction of depth 1
      - complete
      - 16
+   * - ``release_pick:order``, ``release_pick:lowest``
+     - facts of the input queue that the bound needs: only occupied request
+       slots carry the requester mark, the three lookups in flight name
+       different slots, no three request slots arrived in a circle, and a
+       woken requester of a held entry in a counted cycle is chosen or an
+       older woken requester is
+     - ``yl2_tagpipe_slot``, ``yl2_tagpipe_age``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 130, 89
+   * - ``release_pick:bound``
+     - a woken requester of a held entry is chosen at T0 within 36 counted
+       cycles, plus one for every T3 outcome that keeps the mark of a marked
+       slot or sets it on an older slot (Release of held entries below)
+     - ``yl2_tagpipe_slot``, ``yl2_tagpipe_age``
+     - smtbmc bitwuzla, k-induction of depth 1
+     - complete
+     - 288
+   * - ``release_decide``
+     - the requester's replay of a held entry releases it at T3 unless its
+       lookup is repeated after a tag or state error, and a held clean's
+       second lookup releases the maintenance entry unless it also parks for
+       a writeback entry
+     - ``yl2_tagpipe_dec``
+     - smtbmc bitwuzla, depth 1 (combinational)
+     - complete
+     - 3
    * - ``iop_gnt``
      - grant buffer places and credits of the I/O port are neither lost nor
        duplicated, each bank's beats leave in order, and the two beats of a
@@ -566,16 +593,58 @@ the cores and the replay of a held entry's requester.
        (``yl2_tagpipe_sva``)
    * - release of the held entry after its ``ms_held_valid`` pulse
      - 128
-     - none
+     - in counted cycles by ``release_pick`` and ``release_decide``, and
+       ``a_held_pick_bound`` and ``a_held_release_t3`` (``yl2_tagpipe_sva``)
 
-The release bound is a chosen figure. The wait for the release depends on
-the requester's replay winning T0, and for a held clean on a writeback entry
-being freed, and is not bounded by the unit (Held
-entries in the microarchitecture document), so the live task proves
-retirement only for releases that come within 128 cycles. A held entry of an
-Atomic keeps a data credit of its requester until its release, so the
-credit bound of 32 cycles also assumes that such entries of the destination
-are released, and their grants taken, soon enough.
+The release bound is stated in plain cycles, while the tag pipeline gives
+it in counted cycles (Release of held entries below): the requester's replay
+is chosen within 36 cycles in which T0 offers its lookup to the input queue
+and the requester is not blocked by a snoop, plus the events listed there,
+and releases the entry at its T3. The 128 cycles therefore hold when the
+cycles that are not counted (T0 held by the data array or the completion
+writes, service lookups that have waited, snoop blocks) and those events are
+few enough, which is an assumption about the rest of the bank like the other
+rows of the table. A held clean also waits for a writeback entry to be
+freed when it needs one. A held entry of an Atomic keeps a data credit of
+its requester until its release, so the credit bound of 32 cycles also
+assumes that such entries of the destination are released, and their grants
+taken, soon enough.
+
+Release of held entries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``release_pick`` takes ``yl2_tagpipe_slot`` and ``yl2_tagpipe_age`` at 32
+sets and chooses one request slot S as a free constant. A cycle is counted
+when ``pick_enable_t0`` is set and ``block_t0`` of S's source is low. While S
+carries the requester mark and is woken, a budget starts at 36, loses one in
+every counted cycle and gains one for every T3 outcome that keeps the mark of
+a marked slot (a lookup repeated or parked after a tag or state error) or sets
+the mark on an older occupied slot, and S must be chosen by the counted cycle
+in which the budget reaches one. The environment drives arrivals, wake
+events, credits, ``pick_enable_t0``, ``block_t0`` and the T3 outcomes freely,
+except that a T3 outcome names the slot chosen three cycles earlier, a marked
+outcome is not a free and names a request slot (as in ``yl2_tagpipe_dec``),
+and requests and evictions arrive only into free slots of their source. The
+task ``order`` proves the facts the other two use, ``lowest`` that T0 chooses
+S or an older woken requester in every counted cycle, and ``bound`` the
+budget. With the age order of all woken requests (requesters not first)
+``lowest`` fails, and with the budget raised only for repeats ``bound`` fails
+on an older requester that parks with its mark. ``yl2_tagpipe_inq_sva``
+checks the same bound for every request slot in every simulation, and the
+cover run ``dv/formal/trial/release_pick_cover.sby`` reaches a mark set on an
+older slot, an older requester parked with its mark and S chosen after two
+counted cycles.
+
+``release_decide`` takes ``yl2_tagpipe_dec`` with every input free. A replay
+of the requester of a held entry (``t3_owner`` with the entry held in the
+CAM) releases the entry at T3 unless the row shows a tag or state error that
+repeats the lookup, with no further assumption. For the held clean it assumes
+three facts of ``yl2_tagpipe_svc`` that one cycle cannot show (the
+maintenance lookup is decided, and parks only on the maintenance entry or for
+a writeback entry), which ``a_clean_decided``, ``a_clean_park_kind`` and
+``a_clean_park_entry`` assert in simulation. With the release given only for
+a free, the proof fails on a replay parked behind an allocation of the line
+one stage ahead.
 
 The credit assumption is needed because neither of those grants can take a
 credit after allocation. Without it, both never retire. The step counts and
