@@ -610,42 +610,6 @@ its requester until its release, so the credit bound of 32 cycles also
 assumes that such entries of the destination are released, and their grants
 taken, soon enough.
 
-Release of held entries
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``release_pick`` takes ``yl2_tagpipe_slot`` and ``yl2_tagpipe_age`` at 32
-sets and chooses one request slot S as a free constant. A cycle is counted
-when ``pick_enable_t0`` is set and ``block_t0`` of S's source is low. While S
-carries the requester mark and is woken, a budget starts at 36, loses one in
-every counted cycle and gains one for every T3 outcome that keeps the mark of
-a marked slot (a lookup repeated or parked after a tag or state error) or sets
-the mark on an older occupied slot, and S must be chosen by the counted cycle
-in which the budget reaches one. The environment drives arrivals, wake
-events, credits, ``pick_enable_t0``, ``block_t0`` and the T3 outcomes freely,
-except that a T3 outcome names the slot chosen three cycles earlier, a marked
-outcome is not a free and names a request slot (as in ``yl2_tagpipe_dec``),
-and requests and evictions arrive only into free slots of their source. The
-task ``order`` proves the facts the other two use, ``lowest`` that T0 chooses
-S or an older woken requester in every counted cycle, and ``bound`` the
-budget. With the age order of all woken requests (requesters not first)
-``lowest`` fails, and with the budget raised only for repeats ``bound`` fails
-on an older requester that parks with its mark. ``yl2_tagpipe_inq_sva``
-checks the same bound for every request slot in every simulation, and the
-cover run ``dv/formal/trial/release_pick_cover.sby`` reaches a mark set on an
-older slot, an older requester parked with its mark and S chosen after two
-counted cycles.
-
-``release_decide`` takes ``yl2_tagpipe_dec`` with every input free. A replay
-of the requester of a held entry (``t3_owner`` with the entry held in the
-CAM) releases the entry at T3 unless the row shows a tag or state error that
-repeats the lookup, with no further assumption. For the held clean it assumes
-three facts of ``yl2_tagpipe_svc`` that one cycle cannot show (the
-maintenance lookup is decided, and parks only on the maintenance entry or for
-a writeback entry), which ``a_clean_decided``, ``a_clean_park_kind`` and
-``a_clean_park_entry`` assert in simulation. With the release given only for
-a free, the proof fails on a replay parked behind an allocation of the line
-one stage ahead.
-
 The credit assumption is needed because neither of those grants can take a
 credit after allocation. Without it, both never retire. The step counts and
 the two helper assertions that follow from that assumption
@@ -691,6 +655,42 @@ it twice) are not reached within 16 steps, because a first beat leaves a
 free credit to the entries already waiting for its destination
 (``dest_waited``). The ranking of the credit take still
 allows for such takes. It is not part of ``make formal``.
+
+Release of held entries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``release_pick`` takes ``yl2_tagpipe_slot`` and ``yl2_tagpipe_age`` at 32
+sets and chooses one request slot S as a free constant. A cycle is counted
+when ``pick_enable_t0`` is set and ``block_t0`` of S's source is low. While S
+carries the requester mark and is woken, a budget starts at 36, loses one in
+every counted cycle and gains one for every T3 outcome that keeps the mark of
+a marked slot (a lookup repeated or parked after a tag or state error) or sets
+the mark on an older occupied slot, and S must be chosen by the counted cycle
+in which the budget reaches one. The environment drives arrivals, wake
+events, credits, ``pick_enable_t0``, ``block_t0`` and the T3 outcomes freely,
+except that a T3 outcome names the slot chosen three cycles earlier, a marked
+outcome is not a free and names a request slot (as in ``yl2_tagpipe_dec``),
+and requests and evictions arrive only into free slots of their source. The
+task ``order`` proves the facts the other two use, ``lowest`` that T0 chooses
+S or an older woken requester in every counted cycle, and ``bound`` the
+budget. With the age order of all woken requests (requesters not first)
+``lowest`` fails, and with the budget raised only for repeats ``bound`` fails
+on an older requester that parks with its mark. ``yl2_tagpipe_inq_sva``
+checks the same bound for every request slot in every simulation, and the
+cover run ``dv/formal/trial/release_pick_cover.sby`` reaches a mark set on an
+older slot, an older requester parked with its mark and S chosen after two
+counted cycles.
+
+``release_decide`` takes ``yl2_tagpipe_dec`` with every input free. A replay
+of the requester of a held entry (``t3_owner`` with the entry held in the
+CAM) releases the entry at T3 unless the row shows a tag or state error that
+repeats the lookup, with no further assumption. For the held clean it assumes
+three facts of ``yl2_tagpipe_svc`` that one cycle cannot show (the
+maintenance lookup is decided, and parks only on the maintenance entry or for
+a writeback entry), which ``a_clean_decided``, ``a_clean_park_kind`` and
+``a_clean_park_entry`` assert in simulation. With the release given only for
+a free, the proof fails on a replay parked behind an allocation of the line
+one stage ahead.
 
 Round-robin arbiters
 ~~~~~~~~~~~~~~~~~~~~
