@@ -157,9 +157,11 @@ Targets and features not met:
 - No end-to-end bound holds under load: new requests wait at T0 behind replays
   and evictions (read hits of core 0 wait up to 21,765 cycles in
   `gnt_credit_steal`). The age check holds requests that find the block idle.
-- The liveness proof assumes that a held entry is released within 128 cycles
-  of its held pulse, which nothing asserts (63 cycles at most over the test
-  list, in `random_small` at 32 sets, seed 31).
+- The liveness proof of the miss entries takes a release of a held entry
+  within 128 cycles of its held pulse. The release bound is proved and
+  asserted in cycles in which T0 offers its lookup to the input queue and the
+  requester is not blocked by a snoop (`release_pick`, `release_decide`), so
+  the 128 cycles also assume that the other cycles are few enough.
 - Coverage: one of 824 cover points and bins is not hit by `make coverage`.
   The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
