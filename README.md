@@ -99,9 +99,9 @@ Continuous integration in the verification document.
 | I/O bursts of 4 KiB hitting in the L2 | none stated | 31.9 bytes per cycle read, 31.9 write | `make test`, `io_bandwidth` |
 | demand misses of 256 loads at a stride of two lines from one core | fewer with the prefetcher on | 256 off, 24 on | `make test`, `pref_stride` |
 | the routed configuration (128 sets): the nine 128-set entries of the soak list, `random`, `random_small`, `flush_idle`, `flush_traffic`, `io_random` and `io_random_small` | pass | 9 of 9 pass, at commit c0c675d | `make soak` (its `SETS=128` lines) |
-| line coverage of `rtl/` (macro models excluded) | 90% | 99.0% (3,369 of 3,402 lines), top-level list and unit testbenches | `make coverage` |
-| branch coverage of `rtl/` | 90% | 98.5% (1,563 of 1,586 branch arms), top-level list and unit testbenches | `make coverage` |
-| cover points of the test plan (`dv/cov`) | every point | 823 of 824 points and bins (99.9%), 51 more excluded as impossible (see Known issues) | `make coverage` |
+| line coverage of `rtl/` (macro models excluded) | 90% | 99.0% (3,374 of 3,407 lines), top-level list and unit testbenches | `make coverage` |
+| branch coverage of `rtl/` | 90% | 98.6% (1,565 of 1,588 branch arms), top-level list and unit testbenches | `make coverage` |
+| cover points of the test plan (`dv/cov`) | every point | 822 of 824 points and bins (99.8%), 51 more excluded as impossible (see Known issues) | `make coverage` |
 | formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 112 s with six at once in `.ci/run`, `mshr_retire:live` 121 s when run alone | `make formal` |
 | `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | pinned to two cores (`taskset -c 0,1`) 62 minutes 31 seconds at commit 14b8c11 (lint 34 s, coverage 2,220 s, formal 213 s, mutants 1,284 s with elab 267 s beside them), 7,367 CPU-seconds; pinned to six cores at the same time 24 minutes 57 seconds (coverage 867 s), whose elab was stopped by the out-of-memory killer because the two runs shared the machine, and passed alone in 146 s | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states); re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
@@ -162,8 +162,10 @@ Targets and features not met:
   asserted in cycles in which T0 offers its lookup to the input queue and the
   requester is not blocked by a snoop (`release_pick`, `release_decide`), so
   the 128 cycles also assume that the other cycles are few enough.
-- Coverage: one of 824 cover points and bins is not hit by `make coverage`.
-  The full point of the I/O port's grant data buffers is
+- Coverage: two of 824 cover points and bins are not hit by `make coverage`.
+  No test builds a ReadShared that finds all eight cores as sharers
+  (`read_shared_x_shared_8`) on purpose, and the random traffic of the list
+  does not reach it at commit 9935f6b. The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
   the I/O master's R channel low does not fill it, because the port's reorder
   slots take the grant beats without backpressure (6 of 8 beats at most in
