@@ -61,18 +61,19 @@ module yl2_tagpipe_age (
   // woken requests. The order is built from flops only, so the eligible
   // inputs see no more logic than the age compare.
   reg [SLOTS-1:0] ahead[0:SLOTS-1];
-  integer replay;
+  integer waiter;
   integer rival;
   always @(*) begin
-    for (replay = 0; replay < SLOTS; replay = replay + 1) begin
+    for (waiter = 0; waiter < SLOTS; waiter = waiter + 1) begin
       for (rival = 0; rival < SLOTS; rival = rival + 1) begin
-        ahead[replay][rival] = owner[rival] ? (!owner[replay] || older[replay][rival]) :
-            (!owner[replay] && older[replay][rival]);
+        ahead[waiter][rival] = owner[rival] ? (!owner[waiter] || older[waiter][rival]) :
+            (!owner[waiter] && older[waiter][rival]);
       end
     end
   end
 
   // oldest woken request
+  integer replay;
   always @(*) begin
     for (replay = 0; replay < SLOTS; replay = replay + 1) begin
       replay_pick[replay] = ready_eligible[replay] &&
