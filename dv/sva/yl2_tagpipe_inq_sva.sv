@@ -89,20 +89,36 @@ module yl2_tagpipe_inq_sva (
 
     oldest_held_first :
     assert property (waiting && counted |-> pick_valid_t0 && (chosen || ahead_chosen));
+  end
 
-    // the slots older than an occupied request slot are older than each of them too
-    for (genvar rival = 0; rival < REQ_SLOTS; rival++) begin : g_rival
-      order_transitive :
-      assert property (occupied[slot] && occupied[rival] && older[slot][rival] |->
-                       (older[rival] & occupied & REQ_MASK & ~older[slot]) == '0);
+  // The slots older than an occupied request slot are older than each of them too. The pairs
+  // are folded into one flag, because a property per pair slows every run.
+  logic order_broken;
+  always_comb begin
+    order_broken = 1'b0;
+    for (int slot = 0; slot < REQ_SLOTS; slot++) begin
+      for (int rival = 0; rival < REQ_SLOTS; rival++) begin
+        if (occupied[slot] && occupied[rival] && older[slot][rival] &&
+            (older[rival] & occupied & REQ_MASK & ~older[slot]) != '0) begin
+          order_broken = 1'b1;
+        end
+      end
     end
   end
 
+  order_transitive :
+  assert property (!order_broken);
+
   // a slot is chosen only once its message has arrived
-  for (genvar slot = 0; slot < 52; slot++) begin : g_arrived
-    arrived_before_queue :
-    assert property (occupied[slot] && phase[slot] != PHASE_QUEUED |-> arrived[slot]);
+  logic [51:0] chosen_early;
+  always_comb begin
+    for (int slot = 0; slot < 52; slot++) begin
+      chosen_early[slot] = occupied[slot] && phase[slot] != PHASE_QUEUED && !arrived[slot];
+    end
   end
+
+  arrived_before_queue :
+  assert property (chosen_early == '0);
 
 endmodule
 
