@@ -105,9 +105,29 @@ Continuous integration in the verification document.
 | formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 112 s with six at once in `.ci/run`, `mshr_retire:live` 121 s when run alone | `make formal` |
 | `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | pinned to two cores (`taskset -c 0,1`) 62 minutes 31 seconds at commit 14b8c11 (lint 34 s, coverage 2,220 s, formal 213 s, mutants 1,284 s with elab 267 s beside them), 7,367 CPU-seconds; pinned to six cores at the same time 24 minutes 57 seconds (coverage 867 s), whose elab was stopped by the out-of-memory killer because the two runs shared the machine, and passed alone in 146 s | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states); re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
-| worst negative slack at 2,353 ps, slow corner, buffered, no placement, RTL of commit 3bd4737 | 0 | -1,345 ps (44,476 failing reg2reg endpoints, `syn/README.rst`) | `make synth` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
-| worst slack of the layout at 2,353 ps, one bank at 128 sets unit by unit, slow (WC) and fast (BC) corner, units laid out from commits 55ce7b4 to 8a98eca whose RTL of the unit is that of this tree (`syn/README.rst`) | no negative setup or hold slack at either corner | `yl2_pref`, `yl2_data_lbuf`, `yl2_mshr_line`, `yl2_mshr_gnt` and `yl2_mshr_cam` meet both checks at both corners, with 10.7 ps of hold slack at BC at worst (`yl2_mshr_line`). `yl2_repl`, `yl2_snoop`, `yl2_mshr_ctl` and `yl2_tagpipe_slot` fail setup at WC by 450.3, 46.5, 124.1 and 323.6 ps on paths from an input to an output and meet hold. All nine have every net routed and no DRC violation | `make pnr` |
+| layout of one bank at 128 sets, unit by unit, at 2,353 ps, slow (WC) and fast (BC) corner | every net routed, no DRC violation, no negative setup or hold slack at either corner | see Layout below | `make pnr` |
+
+### Layout
+
+Twelve units of a bank were laid out one at a time from the commits named
+(`syn/README.rst`, Results). Every net is routed with no DRC violation, and
+hold is met at both corners. Slack is in ps.
+
+| unit | commit | WC setup | BC setup | WC hold | BC hold | checks |
+|---|---|---|---|---|---|---|
+| `yl2_pref` | 99fc136 | 261.4 | 504.6 | 63.6 | 17.7 | pass |
+| `yl2_mshr_cam` | 99fc136 | 31.5 | 391.6 | 57.1 | 22.5 | pass |
+| `yl2_data_lbuf` | 99fc136 | 204.8 | 418.7 | 64.4 | 18.1 | pass |
+| `yl2_mshr_gnt` | 99fc136 | 28.3 | 394.2 | 70.4 | 14.5 | pass |
+| `yl2_mshr_line` | 99fc136 | 44.6 | 366.8 | 70.8 | 17.5 | pass |
+| `yl2_tagpipe_age` | 27b73e3 | 12.3 | 351.6 | 59.6 | 21.1 | pass |
+| `yl2_repl` | 99fc136 | -441.5 | 181.5 | 86.4 | 41.1 | setup fails, input to output |
+| `yl2_tagpipe_svc` | 99fc136 | -259.7 | 243.6 | 52.3 | 30.5 | setup fails, input to output |
+| `yl2_tagpipe_dec` | 99fc136 | -1,557.5 | -378.6 | 84.2 | 38.9 | setup fails, input to output |
+| `yl2_snoop` | 16c490d | -46.5 | 354.6 | 66.1 | 17.0 | setup fails, input to output |
+| `yl2_mshr_ctl` | 16c490d | -124.1 | 326.1 | 60.0 | 18.2 | setup fails, input to output |
+| `yl2_tagpipe_slot` | 27b73e3 | -306.2 | 215.2 | 78.6 | 11.7 | setup fails, input to output |
 
 ## Known issues
 
@@ -133,16 +153,15 @@ Failing runs and proofs:
 
 Targets and features not met:
 
-- 425 MHz: the last `make synth` (RTL of commit 3bd4737) has a worst slack of
-  -1,345 ps at the slow corner. The re-staged lookup pipeline that is to close
-  it is planned in the microarchitecture document and not yet in the RTL.
+- 425 MHz: six laid-out units fail setup at the slow corner on paths from
+  an input to an output (Layout above). The re-staged lookup pipeline that is
+  to remove the longest of them is planned in the microarchitecture document
+  and not in the RTL.
 - The streaming target (above).
-- `make pnr`: `yl2_repl`, `yl2_tagpipe_svc`, `yl2_snoop`, `yl2_mshr_ctl` and
-  `yl2_tagpipe_slot` fail setup at the slow corner, only on paths from an
-  input to an output, and meet hold at both corners. `yl2_tagpipe_svc` and
-  `yl2_tagpipe_dec` were laid out before the maintenance writeback claim and
-  `yl2_tagpipe_stage` has not finished, so these three are not signed off on
-  the RTL of this tree. The other units have not finished (`syn/README.rst`).
+- `make pnr`: `yl2_tagpipe_stage` stops in clock tree synthesis, where hold
+  repair reaches its limit of buffers. `yl2_dir`, `yl2_ram_sp`,
+  `yl2_data_sub` and `yl2_mem` have not finished within the memory cap, and
+  `yl2_tagpipe_pay` and `yl2_data_ctl` are not laid out (`syn/README.rst`).
 - The setup checks of the unit layouts do not meet at the unit boundaries. An
   output may reach its port 1,712 ps after the clock edge while the
   neighbouring unit assumes 1,006 ps at its input, so a path that crosses units
