@@ -516,9 +516,11 @@ the design or one plan:
      - high
      - The proofs count becoming held and the release as steps, the liveness
        proof assumes a release within 128 cycles of the held pulse (9,355
-       cycles in all), and the interface specification names the exception.
-       The release bound is an assumption that nothing asserts.
-     - ``mshr_retire:bound``, ``mshr_retire:live``
+       cycles in all), and the interface specification states the release
+       bound in counted cycles, which ``release_pick`` and
+       ``release_decide`` prove.
+     - ``mshr_retire:bound``, ``mshr_retire:live``, ``release_pick``,
+       ``release_decide``
    * - Held entries review: an uncorrectable state word on a held entry's
        way lets another lookup take the maintenance entry for the same line,
        so two entries hold it.
@@ -576,8 +578,8 @@ the design or one plan:
      - low
      - The microarchitecture states which freed writeback entry a held clean
        takes (Held entries), and the release bound of the proof also assumes
-       that free. Nothing asserts it (listed among the known issues).
-     - ``mshr_retire:live``
+       that free, which depends on the memory's write responses.
+     - ``mshr_retire:live``, ``release_decide``
    * - Layout constraints review: a unit's output check lets its data reach
        the port 1,712 ps after the clock edge, while the neighbour's input
        check assumes 1,006 ps. Routed ``yl2_mshr_gnt`` passes its path from
