@@ -19,9 +19,9 @@ scripts.
 
 The times in the table are wall times of one run of every proof with
 ``JOBS=2 make formal`` on a shared eight-core machine at a load average of
-4 to 9. The run took 259 s of wall time for 25 proofs, 159 s of it in the
-``live`` task of ``mshr_retire``, so it met the aim of five minutes on two
-cores at that load. The proofs' wall times add up to 506 s.
+4 to 9, except those of ``release_pick`` and ``release_decide``, which were
+run with ``JOBS=2`` at a load of 8 to 10. The two-core ``.ci/run`` of commit
+b47237a took 515 s for all 29 proofs (Continuous integration below).
 The I/O write order proof uses bitwuzla because yices does not finish its
 induction step within 900 s.
 
@@ -2210,3 +2210,16 @@ six-core run passed every step in 24 min 57 s (coverage 867 s, formal 111 s,
 mutants 487 s) except elab, which the out-of-memory killer stopped while the
 two runs shared the machine. Elab run again alone in the same clone passed in
 146 s with a peak of 9.5 GB.
+
+Commit 9935f6b, which adds the release proofs, the release assertions and
+the input queue checker, was run pinned to two cores from a fresh clone in
+96 min 46 s. Every step passed except elab, which found two always blocks of
+``yl2_tagpipe_age`` driving one loop index. Its coverage step took 3,392 s,
+because the input queue checker had one property per pair of request slots,
+1,296 per bank, which grew the generated C++ of the default build from
+131 MB to 157 MB. With the loop index split and those properties folded into
+one (138 MB), commit b47237a passed every step pinned to two cores in
+81 min 32 s: lint 39 s, coverage 2,704 s (149 top-level entries passed and
+the 5 listed known issues failed, lookup 54 of 54, miss 27 of 27), formal
+515 s (29 proofs), mutants 1,633 s with elab (373 s) beside them, 9,582
+CPU-seconds.

@@ -102,8 +102,8 @@ Continuous integration in the verification document.
 | line coverage of `rtl/` (macro models excluded) | 90% | 99.0% (3,374 of 3,407 lines), top-level list and unit testbenches | `make coverage` |
 | branch coverage of `rtl/` | 90% | 98.6% (1,565 of 1,588 branch arms), top-level list and unit testbenches | `make coverage` |
 | cover points of the test plan (`dv/cov`) | every point | 822 of 824 points and bins (99.8%), 51 more excluded as impossible (see Known issues) | `make coverage` |
-| formal proofs | every proof complete or bounded with its depth | 25 proofs pass, all complete; 112 s with six at once in `.ci/run`, `mshr_retire:live` 121 s when run alone | `make formal` |
-| `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | pinned to two cores (`taskset -c 0,1`) 62 minutes 31 seconds at commit 14b8c11 (lint 34 s, coverage 2,220 s, formal 213 s, mutants 1,284 s with elab 267 s beside them), 7,367 CPU-seconds; pinned to six cores at the same time 24 minutes 57 seconds (coverage 867 s), whose elab was stopped by the out-of-memory killer because the two runs shared the machine, and passed alone in 146 s | `.ci/run` |
+| formal proofs | every proof complete or bounded with its depth | 29 proofs pass, all complete; 515 s in the two-core `.ci/run`, of which `release_pick:bound` 298 s and `mshr_retire:live` 142 s | `make formal` |
+| `.ci/run` on a fresh clone | 30 minutes, and 100 minutes on two cores | pinned to two cores (`taskset -c 0,1`) 81 minutes 32 seconds at commit b47237a (lint 39 s, coverage 2,704 s, formal 515 s, mutants 1,633 s with elab 373 s beside them), 9,582 CPU-seconds; not timed on more cores at this commit | `.ci/run` |
 | Murphi models on an idle eight-core machine | 5 minutes each | message model 109 s to 127 s (1,812,389 states) under a load of 10 to 17, pipeline model 81 s (33,586,731 states); re-staged pipeline model 910 s (38,059,197 states, 801 CPU seconds) and pipeline model 795 s under a load of about 24 | `make model` |
 | cells and area of the full design, buffered, RTL of commit 3bd4737 | none stated | 2,397,413 cells, 844 macros, 1,367,792 square micrometres | `make synth` |
 | layout of one bank at 128 sets, unit by unit, at 2,353 ps, slow (WC) and fast (BC) corner | every net routed, no DRC violation, no negative setup or hold slack at either corner | see Layout below | `make pnr` |
@@ -184,7 +184,7 @@ Targets and features not met:
 - Coverage: two of 824 cover points and bins are not hit by `make coverage`.
   No test builds a ReadShared that finds all eight cores as sharers
   (`read_shared_x_shared_8`) on purpose, and the random traffic of the list
-  does not reach it at commit 9935f6b. The full point of the I/O port's grant data buffers is
+  does not reach it at commit b47237a. The full point of the I/O port's grant data buffers is
   counted apart from the core ports' since those have two slots, and holding
   the I/O master's R channel low does not fill it, because the port's reorder
   slots take the grant beats without backpressure (6 of 8 beats at most in
