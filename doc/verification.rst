@@ -2214,11 +2214,11 @@ two runs shared the machine. Elab run again alone in the same clone passed in
 Commit 9935f6b, which adds the release proofs, the release assertions and
 the input queue checker, was run pinned to two cores from a fresh clone in
 96 min 46 s. Every step passed except elab, which found two always blocks of
-``yl2_tagpipe_age`` driving one loop index. Its coverage step took 3,392 s,
-because the input queue checker had one property per pair of request slots,
-1,296 per bank, which grew the generated C++ of the default build from
-131 MB to 157 MB. With the loop index split and those properties folded into
-one (138 MB), commit b47237a passed every step pinned to two cores in
+``yl2_tagpipe_age`` driving one loop index. Its coverage step took 3,392 s.
+Its input queue checker had one property per pair of request slots, 1,296
+per bank, and the generated C++ of its default build was 157 MB, against
+131 MB at commit 99fc136. With the loop index split and those properties
+folded into one (138 MB), commit b47237a passed every step pinned to two cores in
 81 min 32 s: lint 39 s, coverage 2,704 s (149 top-level entries passed and
 the 5 listed known issues failed, lookup 54 of 54, miss 27 of 27), formal
 515 s (29 proofs), mutants 1,633 s with elab (373 s) beside them, 9,582
