@@ -1191,8 +1191,10 @@ bank by the tag pipeline checker rather than at the ports.
 
 The lookup pipeline of a bank can take a lookup in every cycle except those
 in which the data array of the bank holds it because a sub-bank queue is
-nearly full, and those in which completion writes hold it (a full completion
-queue, or a completion write that has waited four cycles).
+nearly full, those in which completion writes hold it (a full completion
+queue, or a completion write that has waited four cycles), and the cycle
+after a miss entry's dataless grant has been held off its lane for two
+cycles.
 
 Prefetch
 ~~~~~~~~

@@ -302,7 +302,8 @@
   // those 36 cycles span at most 72. The replay is performed three cycles after its choice, and
   // its grant takes at most the two-beat WriteUncached hit figure (12) from there.
   // On top come the cycles in which the pipeline can take no lookup at all (a sub-bank queue
-  // nearly full, or completion writes holding T0) and the waits the retirement bound leaves out.
+  // nearly full, completion writes holding T0, or the bubble for a dataless grant held off its
+  // lane) and the waits the retirement bound leaves out.
   // The walk reads a dirty line and invalidates a way every 12 cycles here, and 128 cycles are
   // allowed for them, about as many again as the figures above.
   localparam int HELD_RELEASE_HOLD = 34;
