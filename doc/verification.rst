@@ -7,8 +7,8 @@ Formal
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two at a time,
 through ``dv/formal/run.sh``. A proof passes only when SymbiYosys reports
 PASS, so a counterexample, an induction that does not close, an error or a
-time-out (600 s of wall time per proof, 900 s for ``iop_order``) fails the
-target. Every harness drives the RTL of the units it names unchanged, at the
+time-out (600 s of wall time per proof, 900 s for ``iop_order`` and 1,500 s
+for ``release_pick``) fails the target. Every harness drives the RTL of the units it names unchanged, at the
 sizes of the shipped configuration, because the crossbar, the core port, the
 I/O port and the miss entries take their sizes from ``yl2_defs.vh``. Widths are kept small where a
 unit has a parameter (``SETS`` is 32 in the snoop and miss entry harnesses).
@@ -20,8 +20,8 @@ scripts.
 The times in the table are wall times of one run of every proof with
 ``JOBS=2 make formal`` on a shared eight-core machine at a load average of
 4 to 9, except those of ``release_pick`` and ``release_decide``, which were
-run with ``JOBS=2`` at a load of 8 to 10. The two-core ``.ci/run`` of commit
-b47237a took 515 s for all 29 proofs (Continuous integration below).
+run with ``JOBS=2`` at a load of 8 to 10. The time of the formal step of
+``.ci/run`` is given under Continuous integration below.
 The I/O write order proof uses bitwuzla because yices does not finish its
 induction step within 900 s.
 
